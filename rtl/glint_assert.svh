@@ -1,0 +1,32 @@
+// Assertion macros used by every glint module. Each module names its clock
+// clk_i and its reset rst_ni; the checks compile away under SYNTHESIS.
+`ifndef GLINT_ASSERT_SVH
+`define GLINT_ASSERT_SVH
+
+`ifdef SYNTHESIS
+
+`define GLINT_ASSERT(name, prop)
+`define GLINT_ASSERT_RESET(name, expr)
+
+`else
+
+// Concurrent property on clk_i, disabled while rst_ni is low.
+`define GLINT_ASSERT(name, prop) \
+  name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
+    else $error("%m: assertion %s failed", `"name`");
+
+// Holds in every cycle that rst_ni is low, when the reset values must show.
+`define GLINT_ASSERT_RESET(name, expr) \
+  name : assert property (@(posedge clk_i) (!rst_ni) |-> (expr)) \
+    else $error("%m: reset assertion %s failed", `"name`");
+
+`endif
+
+// Parameter range check at elaboration; kept in synthesis so that Yosys and
+// the layout flow refuse an illegal configuration too.
+`define GLINT_STATIC_ASSERT(name, cond, msg) \
+  if (!(cond)) begin : name \
+    $fatal(1, msg); \
+  end
+
+`endif
