@@ -15,9 +15,11 @@
   name : assert property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
     else $error("%m: assertion %s failed", `"name`");
 
-// Holds in every cycle that rst_ni is low, when the reset values must show.
+// Holds at every clock edge that finds rst_ni low for the second edge
+// running: by then the reset values must show, even if rst_ni was already low
+// at time zero and no falling edge reset the flops asynchronously.
 `define GLINT_ASSERT_RESET(name, expr) \
-  name : assert property (@(posedge clk_i) (!rst_ni) |-> (expr)) \
+  name : assert property (@(posedge clk_i) (!rst_ni ##1 !rst_ni) |-> (expr)) \
     else $error("%m: reset assertion %s failed", `"name`");
 
 `endif
