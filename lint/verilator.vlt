@@ -2,7 +2,7 @@
 // The assertion macros disable their checks on rst_ni, which Verilator counts
 // as a synchronous use of the asynchronous reset. Only assertions use rst_ni
 // that way; every flop resets asynchronously.
-lint_off -rule SYNCASYNCNET
+lint_off -rule SYNCASYNCNET -file "*rtl/glint_*.sv" -match "*'rst_ni'"
 // The specification's observation nets in the top (retire_pc, stall, carry,
 // trip_cause) exist for the testbench, which reads them through bind; no RTL
 // reads them.

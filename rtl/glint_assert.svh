@@ -25,10 +25,11 @@
 `endif
 
 // Parameter range check at elaboration; kept in synthesis so that Yosys and
-// the layout flow refuse an illegal configuration too.
-`define GLINT_STATIC_ASSERT(name, cond, msg) \
-  if (!(cond)) begin : name \
-    $fatal(1, msg); \
+// the layout flow refuse an illegal configuration too. The message prints the
+// limits from the package, so it cannot drift from them.
+`define GLINT_STATIC_RANGE(name, param, low, high) \
+  if (!((param) >= (low) && (param) <= (high))) begin : name \
+    $fatal(1, "%s = %0d is outside its legal range %0d..%0d", `"param`", param, low, high); \
   end
 
 `endif

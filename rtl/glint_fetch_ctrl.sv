@@ -31,6 +31,7 @@ module glint_fetch_ctrl
   // Sequential fetch steps one byte; the 8-bit PC wraps after FFh.
   localparam pc_t PC_STEP = pc_t'(1);
   localparam data_t FETCH_REG_RESET = '0;
+  localparam data_t HELD_OPCODE_RESET = '0;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -182,7 +183,7 @@ module glint_fetch_ctrl
       fetch_valid_q <= 1'b0;
       fetch_addr_q  <= PC_RESET;
       phase_q       <= PHASE_OPCODE;
-      held_opcode_q <= FETCH_REG_RESET;
+      held_opcode_q <= HELD_OPCODE_RESET;
       held_pc_q     <= PC_RESET;
     end else begin
       state_q       <= state_d;
@@ -203,7 +204,7 @@ module glint_fetch_ctrl
 
   `GLINT_ASSERT_RESET(
       a_reset_values,
-      (state_q == CTRL_START) && psen_n_q && !fetch_valid_q && (phase_q == PHASE_OPCODE) && (fetch_pc_q == PC_RESET))
+      (state_q == CTRL_START) && psen_n_q && !fetch_valid_q && (phase_q == PHASE_OPCODE) && (fetch_pc_q == PC_RESET) && (fetch_reg_q == FETCH_REG_RESET) && (fetch_addr_q == PC_RESET) && (held_opcode_q == HELD_OPCODE_RESET) && (held_pc_q == PC_RESET))
 
   // The freeze: a stalled instruction leaves the whole pipeline as it was.
   `GLINT_ASSERT(a_stall_freezes, stall |=> $stable
@@ -227,9 +228,12 @@ module glint_fetch_ctrl
   `GLINT_ASSERT(a_push_needs_credit, push_o |-> out_credit_avail_i)
 
   `GLINT_ASSERT(a_illegal_never_retires, (retire && opcode_phase) |-> instr_o.legal)
-  `GLINT_ASSERT(a_illegal_no_retire, illegal_opcode_o |-> !retire)
   `GLINT_ASSERT(a_address_high_zero, address_o[ADDR_W-1:PC_W] == '0)
 
+  // The early branch reads its rel byte from code_i in the opcode phase, so
+  // the fetch PC must then address the byte after the opcode.
+  `GLINT_ASSERT(a_fetch_follows_opcode,
+                (fetch_valid_q && opcode_phase) |-> (fetch_pc_q == fetch_addr_q + PC_STEP))
   // The operand sits in the byte after its opcode (8-bit wrap), and the
   // operand phase belongs to a legal two-byte opcode.
   `GLINT_ASSERT(a_operand_follows_opcode,

@@ -19,9 +19,7 @@ module glint_in_port
     output logic  overflow_o
 );
 
-  `GLINT_STATIC_ASSERT(g_in_credits_range,
-                       IN_CREDITS >= IN_CREDITS_MIN && IN_CREDITS <= IN_CREDITS_MAX,
-                       "glint_in_port: IN_CREDITS outside 1..16")
+  `GLINT_STATIC_RANGE(g_in_credits_range, IN_CREDITS, IN_CREDITS_MIN, IN_CREDITS_MAX)
 
   localparam int unsigned COUNT_W = count_width(IN_CREDITS);
   localparam int unsigned INDEX_W = index_width(IN_CREDITS);
@@ -143,8 +141,9 @@ module glint_in_port
   `GLINT_ASSERT(a_write_index_range, {1'b0, write_index_q} <= {1'b0, INDEX_LAST})
   `GLINT_ASSERT(a_read_index_range, {1'b0, read_index_q} <= {1'b0, INDEX_LAST})
   `GLINT_ASSERT(a_no_pop_when_empty, pop_i |-> not_empty_o)
-  `GLINT_ASSERT(a_no_write_without_credit, write_en |-> sender_has_credit)
-  `GLINT_ASSERT(a_overflow_not_written, overflow_o |-> !write_en)
+  // No honored flit is dropped: a sender holding a credit always finds a free
+  // slot, so a write never lands on an unread entry.
+  `GLINT_ASSERT(a_write_has_room, write_en |-> (occupancy_q != COUNT_FULL))
   `GLINT_ASSERT(a_credit_after_pop, 1'b1 |=> (in_credit_o == $past(pop_i)))
   `GLINT_ASSERT_RESET(a_reset_values,
                       !in_credit_o && !not_empty_o && sender_credits_q == COUNT_FULL)

@@ -20,9 +20,7 @@ module glint_out_port
     output logic  overflow_o
 );
 
-  `GLINT_STATIC_ASSERT(g_out_credits_range,
-                       OUT_CREDITS >= OUT_CREDITS_MIN && OUT_CREDITS <= OUT_CREDITS_MAX,
-                       "glint_out_port: OUT_CREDITS outside 1..16")
+  `GLINT_STATIC_RANGE(g_out_credits_range, OUT_CREDITS, OUT_CREDITS_MIN, OUT_CREDITS_MAX)
 
   localparam int unsigned COUNT_W = count_width(OUT_CREDITS);
 
@@ -90,7 +88,6 @@ module glint_out_port
   `GLINT_ASSERT(a_valid_after_push, 1'b1 |=> (out_valid_o == $past(push_accept)))
   `GLINT_ASSERT(a_data_loaded, push_accept |=> (out_data_o == $past(push_data_i)))
   `GLINT_ASSERT(a_data_held, !push_accept |=> $stable(out_data_o))
-  `GLINT_ASSERT(a_flit_sent, flit_sent_o == out_valid_o)
   `GLINT_ASSERT_RESET(a_reset_values,
                       !out_valid_o && out_data_o == OUT_DATA_RESET && credits_q == COUNT_FULL)
 

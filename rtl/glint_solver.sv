@@ -23,15 +23,9 @@ module glint_solver
     output logic              fail_safe_o
 );
 
-  `GLINT_STATIC_ASSERT(g_in_credits_range,
-                       IN_CREDITS >= IN_CREDITS_MIN && IN_CREDITS <= IN_CREDITS_MAX,
-                       "glint_solver: IN_CREDITS outside 1..16")
-  `GLINT_STATIC_ASSERT(g_out_credits_range,
-                       OUT_CREDITS >= OUT_CREDITS_MIN && OUT_CREDITS <= OUT_CREDITS_MAX,
-                       "glint_solver: OUT_CREDITS outside 1..16")
-  `GLINT_STATIC_ASSERT(g_wdog_cycles_range,
-                       WDOG_CYCLES >= WDOG_CYCLES_MIN && WDOG_CYCLES <= WDOG_CYCLES_MAX,
-                       "glint_solver: WDOG_CYCLES outside 16..16777216")
+  `GLINT_STATIC_RANGE(g_in_credits_range, IN_CREDITS, IN_CREDITS_MIN, IN_CREDITS_MAX)
+  `GLINT_STATIC_RANGE(g_out_credits_range, OUT_CREDITS, OUT_CREDITS_MIN, OUT_CREDITS_MAX)
+  `GLINT_STATIC_RANGE(g_wdog_cycles_range, WDOG_CYCLES, WDOG_CYCLES_MIN, WDOG_CYCLES_MAX)
 
   // Observation nets named by the specification; the testbench binds to them.
   logic           retire;

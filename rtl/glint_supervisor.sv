@@ -18,9 +18,7 @@ module glint_supervisor
     output trip_cause_e trip_cause_o
 );
 
-  `GLINT_STATIC_ASSERT(g_wdog_cycles_range,
-                       WDOG_CYCLES >= WDOG_CYCLES_MIN && WDOG_CYCLES <= WDOG_CYCLES_MAX,
-                       "glint_supervisor: WDOG_CYCLES outside 16..16777216")
+  `GLINT_STATIC_RANGE(g_wdog_cycles_range, WDOG_CYCLES, WDOG_CYCLES_MIN, WDOG_CYCLES_MAX)
 
   localparam int unsigned WDOG_W = count_width(WDOG_CYCLES);
   typedef logic [WDOG_W-1:0] wdog_count_t;
