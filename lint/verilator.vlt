@@ -3,6 +3,8 @@
 // as a synchronous use of the asynchronous reset. Only assertions use rst_ni
 // that way; every flop resets asynchronously.
 lint_off -rule SYNCASYNCNET -file "*rtl/glint_*.sv" -match "*'rst_ni'"
+// The benches' concurrent checks disable on their reset net in the same way.
+lint_off -rule SYNCASYNCNET -file "*tests/*" -match "*.rst_n*'"
 // The specification's observation nets in the top (retire_pc, stall, carry,
 // trip_cause) exist for the testbench, which reads them through bind; no RTL
 // reads them.

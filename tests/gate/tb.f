@@ -1,0 +1,1 @@
+tests/gate/tb_glint_gate.sv
