@@ -1,0 +1,1 @@
+tests/unit/in_port/tb_glint_in_port.sv

@@ -1,0 +1,1 @@
+tests/unit/out_port/tb_glint_out_port.sv

@@ -1,0 +1,1 @@
+tests/unit/supervisor/tb_glint_supervisor.sv
