@@ -1,0 +1,25 @@
+# glint_solver timing constraints: one 50 MHz clock on sky130hd, every port
+# constrained against it with the budgets of the specification's Timing table.
+set clk_period 20.0
+create_clock -name clk_i -period $clk_period [get_ports clk_i]
+
+# The program store is asynchronous: its access time lies between the
+# address_o flop and the capture of code_i. It gets 60 % of the cycle, leaving
+# the fetch register and the early branch target path (one 8-bit add and a
+# 2:1 mux into the fetch PC) the other 40 %.
+set_input_delay [expr {0.6 * $clk_period}] -clock clk_i [get_ports code_i]
+
+# The channel partners launch from their own flops on clk_i; 20 % covers their
+# clock-to-output and the wire, leaving the rest for the trip and write-enable
+# logic behind these inputs.
+set_input_delay [expr {0.2 * $clk_period}] -clock clk_i \
+  [get_ports {in_valid_i in_data_i[*] out_credit_i}]
+
+# rst_ni asserts asynchronously, but the integrator's synchronizer releases it
+# on clk_i, so its deassertion is timed (recovery and removal at every flop)
+# as an input launched by that synchronizer's flop, with the same 20 %.
+set_input_delay [expr {0.2 * $clk_period}] -clock clk_i [get_ports rst_ni]
+
+# Every output comes from a flop; 20 % covers the wire to the partner and its
+# setup.
+set_output_delay [expr {0.2 * $clk_period}] -clock clk_i [all_outputs]
