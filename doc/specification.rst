@@ -10,152 +10,237 @@ Overview
 ========
 
 glint-solver is a programmable interlock logic solver: an 8-bit accumulator
-engine that runs the instruction table of the reference document (*Wimp51
-Microprocessor* slides, section "Wimp51 Instructions"). It reads track and
-point status bytes from a credit-based input channel, evaluates route-locking
-equations with ANL, ORL and XRL, and sends signal-aspect bytes on a
-credit-based output channel. A safety supervisor drives a sticky
-``fail_safe_o``.
+engine that runs the instruction table of the *Wimp51 Microprocessor* slide
+set (section "Wimp51 Instructions"). It reads track and point status bytes
+from a credit-based input channel, evaluates route-locking equations with ANL,
+ORL and XRL, and sends signal-aspect bytes on a credit-based output channel. A
+safety supervisor drives a sticky ``fail_safe_o``.
 
 The reference machine spends three states (fetch, decode, execute) on every
-instruction. glint-solver overlaps fetch with execute in two stages, so that a
-one-byte instruction retires every clock. One clock domain, 50 MHz on
-sky130hd.
+instruction (same slide set, section "Wimp51 control unit"). glint-solver
+overlaps fetch with execute in two stages, so that a one-byte instruction
+retires every clock. One clock domain, 50 MHz on sky130hd.
 
 Block diagram
 -------------
 
 ::
 
-                 +--------------------- glint_solver ----------------------+
-  code_i ------->| glint_fetch_ctrl   F: fetch PC, fetch register,         |--> address_o
-                 |                    early branch redirect                |--> psen_n_o
-                 |                    X: decode, phase, stall, retire      |
-                 |     | instr, imm, retire       ^ zero, branch target    |
-                 |     v                          |                        |
-                 | glint_datapath     R0..R6, ACC, C, Z, ALU, PC adder     |
-                 |     ^ head data (R7 read)       | ACC (R7 write)        |
-  in_valid_i --->| glint_in_port             glint_out_port                |--> out_valid_o
-  in_data_i  --->| buffer, sender credits    credits in hand, output regs  |--> out_data_o
-  in_credit_o <--|                                                         |<-- out_credit_i
-                 |     | overflow                  | overflow, flit sent   |
-                 |     v                           v                       |
-                 | glint_supervisor   trip collection, watchdog,           |--> fail_safe_o
-                 |                    sticky fail-safe flop, halt          |
-                 +---------------------------------------------------------+
+                                code_i                                    address_o, psen_n_o
+                                   |                                              ^
+                 +-----------------|---------------- glint_solver ----------------|-----------------+
+                 |                 |                                              |                 |
+                 |  +--------------v----------------------------------------------|--------------+  |
+                 |  | glint_fetch_ctrl                                                           |  |
+                 |  |   F  fetch PC, fetch register, early branch redirect                       |  |
+                 |  |   X  decode, opcode / operand phase, R7 stall, retire                      |  |
+                 |  +----------------------------------------------------------------------------+  |
+                 |      |       ^              |         ^               |       ^        |   ^     |
+                 |      |(1)    |(2)           |(3)      |(4)            |(5)    |(6)     |(7)|(8)  |
+                 |      v       |              v         |               v       |        v   |     |
+                 |  +----------------+    +--------------------+     +-----------------+            |
+  in_valid_i  ---|->| glint_in_port  |(9) | glint_datapath     |(10) | glint_out_port  |------------|--> out_valid_o
+  in_data_i   ---|->| buffer,        |--->| R0-R6, ACC, C, Z,  |---->| credits in      |------------|--> out_data_o
+  in_credit_o <--|--| sender         |    | ALU, PC adder      |     | hand, output    |<-----------|--- out_credit_i
+                 |  | credits        |    |                    |     | flops           |            |
+                 |  +----------------+    +--------------------+     +-----------------+            |
+                 |          |(11)                                         |(12)   ^(8)    |(7)^(8)  |
+                 |          v                                             v       |       v   |     |
+                 |  +----------------------------------------------------------------------------+  |
+                 |  | glint_supervisor                                                           |  |
+                 |  |   trip collection, watchdog, sticky fail-safe flop, halt                   |  |
+                 |  +----------------------------------------------------------------------------+  |
+                 |                                       |                                          |
+                 +---------------------------------------|------------------------------------------+
+                                                         |
+                                                         v
+                                                    fail_safe_o
 
-=================  ========================================================
-unit               owns
-=================  ========================================================
-glint_fetch_ctrl   fetch PC, fetch register, phase, held opcode, run state,
-                   decoder use, stall, retire, pop and push requests,
-                   illegal-opcode detection
-glint_datapath     R0-R6, ACC, C, Z, ALU, PC adder for branch targets
-glint_in_port      IN_CREDITS x 8 buffer flops, occupancy, credits the sender
-                   holds, ``in_credit_o``, input overflow detection
-glint_out_port     credits in hand, ``out_valid_o`` and ``out_data_o`` flops,
-                   credit overflow detection
-glint_supervisor   trip collection, watchdog counter, sticky fail-safe flop,
-                   halt
-glint_solver       instances and wiring only, parameter checks
-=================  ========================================================
+Nets (7) and (8) are drawn as stubs; they pass behind the output channel wires.
+
+==================  ====================================================
+unit                owns
+==================  ====================================================
+glint_fetch_ctrl    fetch PC, fetch register and its address, phase, held
+                    opcode and its address, run state, stall, retire,
+                    pop and push requests, illegal-opcode detection
+glint_datapath      R0-R6, ACC, C, Z, ALU, branch-target adder
+glint_in_port       IN_CREDITS x 8 buffer flops, read and write indices,
+                    occupancy, credits the sender holds, ``in_credit_o``,
+                    input-overflow detection
+glint_out_port      credits in hand, ``out_valid_o`` and ``out_data_o``
+                    flops, credit-overflow detection
+glint_supervisor    trip collection and priority, watchdog counter,
+                    sticky fail-safe flop, trip cause, halt
+glint_solver        instances, wiring and the parameter checks only
+==================  ====================================================
+
+======  ======================================  ==========  ====================
+net     signals                                 from        to
+======  ======================================  ==========  ====================
+\(1)    ``pop`` (an R7 read retires)            fetch_ctrl  in_port
+\(2)    ``in_not_empty`` (flop)                 in_port     fetch_ctrl
+\(3)    ``instr``, ``imm``, ``retire``,         fetch_ctrl  datapath
+        ``pc_base``, ``rel`` (= ``code_i``)
+\(4)    ``zero`` (flop), ``branch_target``      datapath    fetch_ctrl
+\(5)    ``push`` (MOV R7,A retires)             fetch_ctrl  out_port
+\(6)    ``out_credit_avail`` (flop)             out_port    fetch_ctrl
+\(7)    ``illegal_opcode``                      fetch_ctrl  supervisor
+\(8)    ``halt`` (trip now, or fail-safe)       supervisor  fetch_ctrl, out_port
+\(9)    ``in_head_data`` (flops)                in_port     datapath
+\(10)   ``acc`` (flop)                          datapath    out_port
+\(11)   ``in_overflow``                         in_port     supervisor
+\(12)   ``out_overflow``, ``flit_sent``         out_port    supervisor
+======  ======================================  ==========  ====================
 
 The package ``glint_pkg`` holds the opcode constants, the decoded-instruction
-struct ``decoded_instr_t``, the decoder function ``decode_opcode``, the enums
-and the width helpers. ``glint_assert.svh`` holds the assertion macros. There
-is no RAM: the register file and the input buffer are flops.
+struct ``decoded_instr_t``, the decoder function ``decode_opcode``, the enums,
+the legal parameter ranges and the width helpers. ``glint_assert.svh`` holds
+the assertion macros. There is no RAM: the register file (56 bits) and the
+input buffer (IN_CREDITS x 8 bits) are flops.
 
 Ports and parameters
 ====================
 
-Every output is driven straight from a flop. No path runs combinationally from
-an input port to an output port.
+Exactly the ports of the requirements. Every output is driven straight from a
+flop (the upper seven bits of ``address_o`` are constant zero). No path runs
+combinationally from an input port to an output port. An input's timing is
+its latest arrival after the rising edge of ``clk_i`` (the input delay of the
+constraints); an output marked "flop" changes only just after a rising edge
+and leaves 4 ns to the partner (see Timing).
 
-==============  =====  =====  ===========  =====================================
-port            dir    width  reset value  meaning
-==============  =====  =====  ===========  =====================================
-clk_i           in     1                   50 MHz clock
-rst_ni          in     1                   asynchronous reset, active low;
-                                           deassertion synchronous to clk_i
-address_o       out    15     0            ``{7'b0, fetch PC}``
-psen_n_o        out    1      1            low while the core fetches
-code_i          in     8                   code byte at ``address_o``, valid
-                                           within the cycle
-in_valid_i      in     1                   an input flit is on ``in_data_i``
-in_data_i       in     8                   input flit (track or point status)
-in_credit_o     out    1      0            one pulse per flit consumed
-out_valid_o     out    1      0            an output flit is on ``out_data_o``
-out_data_o      out    8      0            output flit (signal aspect)
-out_credit_i    in     1                   one pulse per credit returned
-fail_safe_o     out    1      0            sticky; cleared only by reset
-==============  =====  =====  ===========  =====================================
+==============  ===  =====  =====  ===============  ===============================
+port            dir  width  reset  timing           meaning
+==============  ===  =====  =====  ===============  ===============================
+clk_i           in   1             20 ns period     the only clock
+rst_ni          in   1             release at 4 ns  asynchronous reset, active low
+address_o       out  15     0000h  flop             ``{7'b0, fetch PC}``
+psen_n_o        out  1      1      flop             low while the core fetches
+code_i          in   8             valid at 12 ns   code byte at ``address_o``
+                                                    from the asynchronous store
+in_valid_i      in   1             valid at 4 ns    an input flit is on
+                                                    ``in_data_i``
+in_data_i       in   8             valid at 4 ns    input flit (track or point
+                                                    status)
+in_credit_o     out  1      0      flop             one pulse per flit consumed
+out_valid_o     out  1      0      flop             an output flit is on
+                                                    ``out_data_o``
+out_data_o      out  8      00h    flop             output flit (signal aspect);
+                                                    holds between flits
+out_credit_i    in   1             valid at 4 ns    one pulse per credit returned
+fail_safe_o     out  1      0      flop             sticky; cleared only by reset
+==============  ===  =====  =====  ===============  ===============================
 
-==============  =======  ===================  =================================
-parameter       default  legal range          meaning
-==============  =======  ===================  =================================
-IN_CREDITS      4        1 to 16              input buffer depth and the
-                                              sender's initial credits; any
-                                              value in range, not only powers
-                                              of two
-OUT_CREDITS     4        1 to 16              credits in hand after reset
-WDOG_CYCLES     4096     16 to 16,777,216     longest run of cycles without an
-                                              output flit
-==============  =======  ===================  =================================
+==============  =======  =================  =====================================
+parameter       default  legal range        meaning
+==============  =======  =================  =====================================
+IN_CREDITS      4        1 .. 16            input buffer depth and the sender's
+                                            credits after reset; any value in
+                                            range, not only a power of two
+OUT_CREDITS     4        1 .. 16            credits in hand after reset
+WDOG_CYCLES     4096     16 .. 16,777,216   longest run of cycles without an
+                                            output flit (see Watchdog)
+==============  =======  =================  =====================================
 
-glint_solver checks each range at elaboration (``GLINT_STATIC_ASSERT``); an
-out-of-range value stops the simulator, the linters and Yosys.
+Each range is checked at elaboration by ``GLINT_STATIC_RANGE`` in
+glint_solver, and again in each unit that takes the parameter. The limits come
+from ``glint_pkg``. An out-of-range value stops the simulator, the linters
+and Yosys with ``$fatal``, for example::
+
+  IN_CREDITS = 17 is outside its legal range 1..16
+
+``make elab`` builds the default, IN_CREDITS = 3 with OUT_CREDITS = 2, and the
+smallest legal build, and checks that IN_CREDITS = 0 and 17 are refused with
+this message.
 
 Instruction set
 ===============
 
-The command set is exactly the table of the reference document (*Wimp51
-Microprocessor*, section "Wimp51 Instructions"). ``n`` is the register number
-in the low three bits. C is the carry flag. Z means ACC is zero and always
-equals ``ACC == 0``.
+The command set is exactly the instruction table of the *Wimp51
+Microprocessor* slide set, section "Wimp51 Instructions": 13 instructions.
+``n`` is the register number in the low three bits of the opcode. Clocks
+are counted without channel waits.
 
-==================  ==========  =====  ======  =====================================
-instruction         encoding    bytes  clocks  effect
-==================  ==========  =====  ======  =====================================
-MOV A,#D            74h, D      2      2       ACC <= D
-ADDC A,#D           34h, D      2      2       {C, ACC} <= ACC + D + C
-MOV Rn,A            F8h+n       1      1       Rn <= ACC (n = 7: push, see R7)
-MOV A,Rn            E8h+n       1      1       ACC <= Rn
-ADDC A,Rn           38h+n       1      1       {C, ACC} <= ACC + Rn + C
-ORL A,Rn            48h+n       1      1       ACC <= ACC | Rn
-ANL A,Rn            58h+n       1      1       ACC <= ACC & Rn
-XRL A,Rn            68h+n       1      1       ACC <= ACC ^ Rn
-SWAP A              C4h         1      1       ACC <= {ACC[3:0], ACC[7:4]}
-CLR C               C3h         1      1       C <= 0
-SETB C              D3h         1      1       C <= 1
-SJMP rel            80h, rel    2      2       PC <= PC + rel + 2
-JZ rel              60h, rel    2      2       PC <= PC + rel + 2 if Z, else PC + 2
-==================  ==========  =====  ======  =====================================
+===========  ========  =====  ======  ==================  =========  =======  ======================
+instruction  encoding  bytes  clocks  ACC                 C          Z        next PC
+===========  ========  =====  ======  ==================  =========  =======  ======================
+MOV A,#D     74h, D    2      2       D                   kept       ACC = 0  PC + 2
+ADDC A,#D    34h, D    2      2       ACC + D + C         carry out  ACC = 0  PC + 2
+MOV Rn,A     F8h+n     1      1       kept; Rn <= ACC     kept       kept     PC + 1
+MOV A,Rn     E8h+n     1      1       Rn                  kept       ACC = 0  PC + 1
+ADDC A,Rn    38h+n     1      1       ACC + Rn + C        carry out  ACC = 0  PC + 1
+ORL A,Rn     48h+n     1      1       ACC | Rn            kept       ACC = 0  PC + 1
+ANL A,Rn     58h+n     1      1       ACC & Rn            kept       ACC = 0  PC + 1
+XRL A,Rn     68h+n     1      1       ACC ^ Rn            kept       ACC = 0  PC + 1
+SWAP A       C4h       1      1       ACC[3:0], ACC[7:4]  kept       ACC = 0  PC + 1
+CLR C        C3h       1      1       kept                0          kept     PC + 1
+SETB C       D3h       1      1       kept                1          kept     PC + 1
+SJMP rel     80h, rel  2      2       kept                kept       kept     PC + 2 + rel
+JZ rel       60h, rel  2      2       kept                kept       kept     PC + 2 + rel if Z,
+                                                                              else PC + 2
+===========  ========  =====  ======  ==================  =========  =======  ======================
 
 - PC is the address of the opcode. ``rel`` is a two's-complement byte; the
-  target ``PC + 2 + rel`` wraps at 8 bits, and so does sequential PC (after
+  target PC + 2 + rel wraps at 8 bits, and so does the sequential PC (after
   FFh comes 00h; a two-byte instruction at FFh takes its operand from 00h).
-- Z follows every ACC write; an instruction that does not write ACC leaves Z
-  as it is. Only ADDC writes C from the ALU; CLR C and SETB C set it; all
-  others leave it.
-- The 55 legal opcodes are 74h, 34h, C4h, C3h, D3h, 80h, 60h and the six
-  ranges 38h-3Fh, 48h-4Fh, 58h-5Fh, 68h-6Fh, E8h-EFh, F8h-FFh. The other 201
-  byte values are illegal as opcodes. An operand byte is never decoded, so any
-  value is legal there.
+- ADDC: ``{C, ACC} <= ACC + source + C``; ACC is the low 8 bits of the sum,
+  C its ninth bit. FFh + 01h + C = 1 gives ACC = 01h, C = 1, Z = 0.
+- Z is "ACC is zero": every instruction that writes ACC writes Z from the new
+  value, and Z equals ``ACC == 0`` at all times. MOV Rn,A writes the old ACC
+  into Rn and leaves the flags.
+- Only ADDC writes C from the ALU; CLR C and SETB C set it; all others leave
+  it.
 
 R7: the channel port
 --------------------
 
 R0 to R6 are plain registers. R7 is not storage:
 
-- MOV A,R7, ADDC A,R7, ORL A,R7, ANL A,R7 and XRL A,R7 read the head of the
-  input buffer as their source and pop it. While the buffer is empty the
-  instruction stalls.
-- MOV R7,A pushes ACC as an output flit. While no credit is in hand it stalls.
+===================  ======================================  ===========================
+opcodes              effect                                  stalls while
+===================  ======================================  ===========================
+EFh 3Fh 4Fh 5Fh 6Fh  MOV, ADDC, ORL, ANL, XRL A,R7: the      the input buffer is empty
+                     source is the head of the input
+                     buffer, popped when the instruction
+                     retires
+FFh                  MOV R7,A: ACC leaves as an output       no output credit is in hand
+                     flit; no register is written
+===================  ======================================  ===========================
 
-Reset values
-------------
+Reading R7 never returns a value written by MOV R7,A: the two directions are
+separate channels.
 
-ACC = 00h, C = 0, Z = 1, R0-R6 = 00h, PC = 00h. Fetch starts at 00h.
+Opcode map
+----------
+
+The 55 legal opcodes are 74h, 34h, C4h, C3h, D3h, 80h, 60h and the six ranges
+38h-3Fh, 48h-4Fh, 58h-5Fh, 68h-6Fh, E8h-EFh, F8h-FFh. The other 201 byte
+values are illegal as opcodes and trip the fail-safe (see Fail-safe state). An
+operand byte (``D`` or ``rel``) is never decoded, so any value is legal there.
+
+::
+
+        x0 x1 x2 x3 x4 x5 x6 x7 x8 x9 xA xB xC xD xE xF
+    0_  .. .. .. .. .. .. .. .. .. .. .. .. .. .. .. ..
+    1_  .. .. .. .. .. .. .. .. .. .. .. .. .. .. .. ..
+    2_  .. .. .. .. .. .. .. .. .. .. .. .. .. .. .. ..
+    3_  .. .. .. .. AI .. .. .. An An An An An An An An
+    4_  .. .. .. .. .. .. .. .. On On On On On On On On
+    5_  .. .. .. .. .. .. .. .. Nn Nn Nn Nn Nn Nn Nn Nn
+    6_  JZ .. .. .. .. .. .. .. Xn Xn Xn Xn Xn Xn Xn Xn
+    7_  .. .. .. .. MI .. .. .. .. .. .. .. .. .. .. ..
+    8_  SJ .. .. .. .. .. .. .. .. .. .. .. .. .. .. ..
+    9_  .. .. .. .. .. .. .. .. .. .. .. .. .. .. .. ..
+    A_  .. .. .. .. .. .. .. .. .. .. .. .. .. .. .. ..
+    B_  .. .. .. .. .. .. .. .. .. .. .. .. .. .. .. ..
+    C_  .. .. .. CC SW .. .. .. .. .. .. .. .. .. .. ..
+    D_  .. .. .. SC .. .. .. .. .. .. .. .. .. .. .. ..
+    E_  .. .. .. .. .. .. .. .. Mn Mn Mn Mn Mn Mn Mn Mn
+    F_  .. .. .. .. .. .. .. .. Wn Wn Wn Wn Wn Wn Wn Wn
+
+  MI MOV A,#D   AI ADDC A,#D  Wn MOV Rn,A   Mn MOV A,Rn   An ADDC A,Rn
+  On ORL A,Rn   Nn ANL A,Rn   Xn XRL A,Rn   SW SWAP A     CC CLR C
+  SC SETB C     SJ SJMP rel   JZ JZ rel     .. illegal
 
 Pipeline
 ========
@@ -165,79 +250,126 @@ captures ``code_i`` into the fetch register at the end of the cycle. **X**
 decodes the fetch register and executes. A one-byte instruction executes and
 retires in its X cycle. A two-byte instruction spends an *opcode phase* (the
 opcode is held, the operand is being fetched) and an *operand phase* (the
-operand is in the fetch register; the instruction executes and retires).
+operand is in the fetch register; the instruction executes and retires). Only
+opcode bytes reach the decoder.
 
-Cycle numbering used below: cycle 0 is the first cycle that ends with a rising
-edge of ``clk_i`` at which ``rst_ni`` is high; in cycle 0 every flop still
-holds its reset value.
+Cycle numbering: cycle 0 is the first cycle that ends with a rising edge of
+``clk_i`` at which ``rst_ni`` is high; in cycle 0 every flop still holds its
+reset value. In the diagrams each column is one cycle, and a value changes at
+the rising edge between two columns. I(b) is the byte at address b, a is the
+address of the instruction shown, and ``x`` on a bus is a value that is not
+used. A one-byte instruction after the one shown is assumed.
 
 Reset release and first fetch
 -----------------------------
 
 ::
 
-  cycle         (rst)   0      1      2      3      4
-  rst_ni        0       1      1      1      1      1
-  psen_n_o      1       1      0      0      0      0
-  address_o     00      00     00     01     02     03
-  F             -       -      00     01     02     03
-  X             -       -      -      I(00)  I(01)  I(02)
-  retire        0       0      0      1      1      1     (one-byte program)
+  cycle             rst       0        1        2        3        4
+  rst_ni        _________/---------------------------------------------
+  run state     | START  | START  |  RUN   |  RUN   |  RUN   |  RUN   |
+  psen_n_o      ------------------\____________________________________
+  address_o     |   00   |   00   |   00   |   01   |   02   |   03   |
+  code_i        |   x    |   x    | I(00)  | I(01)  | I(02)  | I(03)  |
+  X             |  idle  |  idle  |  idle  | I(00)  | I(01)  | I(02)  |
+  retire        ___________________________/---------------------------
+  retire_pc     |        |        |        |   00   |   01   |   02   |
 
-Cycle 0 is the start state: ``psen_n_o`` is still high and nothing is fetched.
-The first instruction executes in cycle 2.
+Cycle 0 is the start state: ``psen_n_o`` is still high and nothing is
+fetched. The byte at 00h is fetched in cycle 1 and executes in cycle 2; the
+first retire strobe is in cycle 2 (in cycle 3 for a two-byte first
+instruction).
 
 Back-to-back one-byte instructions
 ----------------------------------
 
 ::
 
-  cycle         k      k+1    k+2    k+3
-  F             a      a+1    a+2    a+3
-  X             -      I(a)   I(a+1) I(a+2)
-  retire        -      1      1      1
+  cycle              k       k+1      k+2      k+3
+  address_o     |  a+1   |  a+2   |  a+3   |  a+4   |
+  code_i        | I(a+1) | I(a+2) | I(a+3) | I(a+4) |
+  X             |  I(a)  | I(a+1) | I(a+2) | I(a+3) |
+  retire        -------------------------------------
+  retire_pc     |   a    |  a+1   |  a+2   |  a+3   |
 
 Two-byte instruction
 --------------------
 
-::
-
-  cycle         k         k+1        k+2       k+3
-  F             a         a+1 (D)    a+2       a+3
-  X             -         op(a)      exec      I(a+2)
-  phase         -         opcode     operand   opcode
-  retire        -         0          1         1
-
-Taken SJMP and taken JZ, not-taken JZ
--------------------------------------
-
-In the opcode phase of SJMP or JZ the byte on ``code_i`` is ``rel``. The PC
-adder computes ``T = a + 2 + rel`` from it, and if the branch is taken (SJMP,
-or JZ with Z set) the fetch PC loads T at the end of that cycle. Z is current
-in that cycle because the instruction before retired at the end of the
-previous one. Nothing is fetched down the wrong path, so nothing is squashed.
+MOV A,#D at address a; ADDC A,#D is the same.
 
 ::
 
-  taken:
-  cycle         k         k+1          k+2       k+3
-  address_o     a         a+1          T         T+1
-  X             -         op(a)        retire    I(T)
-  retire        -         0            1         1
+  cycle              k       k+1      k+2      k+3
+  address_o     |   a    |  a+1   |  a+2   |  a+3   |
+  code_i        |  74h   |   D    | I(a+2) | I(a+3) |
+  fetch reg     | I(a-1) |  74h   |   D    | I(a+2) |
+  phase         | opcode | opcode |operand | opcode |
+  retire        ---------\________/------------------
+  retire_pc     |  a-1   |        |   a    |  a+2   |
 
-  not taken (JZ with Z clear):
-  cycle         k         k+1          k+2       k+3
-  address_o     a         a+1          a+2       a+3
-  X             -         op(a)        retire    I(a+2)
+Taken SJMP
+----------
 
-Both take two clocks. The path from ``code_i`` is one 8-bit add and a 2:1 mux
-into the fetch PC, inside the code-bus budget (see Timing).
+In the opcode phase of SJMP or JZ the byte on ``code_i`` is ``rel``. The
+datapath adds it to the opcode address, ``T = a + 2 + rel`` (8-bit wrap), and
+if the branch is taken the fetch PC loads T at the end of that cycle. The
+decision reads flops only (fetch register, phase, Z); ``code_i`` reaches the
+fetch PC only through the adder. Nothing is fetched down the wrong path, so
+nothing is squashed and no wrong-path byte is ever decoded.
+
+::
+
+  cycle              k       k+1      k+2      k+3
+  address_o     |   a    |  a+1   |   T    |  T+1   |
+  code_i        |  80h   |  rel   |  I(T)  | I(T+1) |
+  fetch reg     | I(a-1) |  80h   |  rel   |  I(T)  |
+  phase         | opcode | opcode |operand | opcode |
+  taken         _________/--------\__________________
+  retire        ---------\________/------------------
+  retire_pc     |  a-1   |        |   a    |   T    |
+
+Taken JZ
+--------
+
+Z is current in the opcode phase because the instruction before retired at
+the end of the previous cycle.
+
+::
+
+  cycle              k       k+1      k+2      k+3
+  address_o     |   a    |  a+1   |   T    |  T+1   |
+  code_i        |  60h   |  rel   |  I(T)  | I(T+1) |
+  fetch reg     | I(a-1) |  60h   |  rel   |  I(T)  |
+  phase         | opcode | opcode |operand | opcode |
+  Z             -------------------------------------
+  taken         _________/--------\__________________
+  retire        ---------\________/------------------
+  retire_pc     |  a-1   |        |   a    |   T    |
+
+Not-taken JZ
+------------
+
+::
+
+  cycle              k       k+1      k+2      k+3
+  address_o     |   a    |  a+1   |  a+2   |  a+3   |
+  code_i        |  60h   |  rel   | I(a+2) | I(a+3) |
+  fetch reg     | I(a-1) |  60h   |  rel   | I(a+2) |
+  phase         | opcode | opcode |operand | opcode |
+  Z             _____________________________________
+  taken         _____________________________________
+  retire        ---------\________/------------------
+  retire_pc     |  a-1   |        |   a    |  a+2   |
+
+All three take two clocks, one less than the requirement allows for a taken
+branch. The path from ``code_i`` is one 8-bit add and a 2:1 mux into the fetch
+PC, inside the code-bus budget (see Timing).
 
 Stalls and the freeze
 ---------------------
 
-The stall condition is a function of flops only: the fetch register decoded in
-the opcode phase, the input port's not-empty flag and the output port's
+The stall condition is a function of flops only: the fetch register decoded
+in the opcode phase, the input port's not-empty flag and the output port's
 credit-available flag, both of which come from flops.
 
 ::
@@ -246,203 +378,310 @@ credit-available flag, both of which come from flops.
           (  (instr.pop  and not in_not_empty)
           or (instr.push and not out_credit_avail) )
 
-A stall freezes the whole pipeline: the fetch PC, fetch register, phase, held
+Only the one-byte R7 instructions stall, so only the opcode phase can. A
+stall freezes the whole pipeline: the fetch PC, fetch register, phase, held
 opcode and instruction PC hold; ``address_o`` and ``psen_n_o`` hold and
 ``code_i`` is not sampled; no architectural register is written; no pop, no
-push, no credit is returned for the stalled instruction. When the condition
-clears the instruction executes in the next cycle as if it had never stalled.
+push, and no credit is returned for the stalled instruction. When the
+condition clears, the instruction executes in the next cycle as if it had
+never stalled.
 
-Pop stalled on an empty buffer. A flit presented in cycle k is written into
-the buffer at the end of cycle k and popped in cycle k+1. There is no bypass
-from ``in_data_i`` to the ALU.
-
-::
-
-  cycle         k-1        k          k+1        k+2
-  X             MOV A,R7   MOV A,R7   MOV A,R7   next
-                (stall)    (stall)    (retire)
-  in_valid_i    0          1          0          0
-  in_not_empty  0          0          1          0
-  pop           0          0          1          0
-  in_credit_o   0          0          0          1
-
-Push stalled on no credit. A credit pulsed in cycle t is usable from cycle
-t+1; the flit shows on the output in the cycle after the push executes.
+Pop stalled on an empty buffer: MOV A,R7 at address a, flit F presented in
+cycle k. It is written into the buffer at the end of cycle k and popped in
+cycle k+1; there is no bypass from ``in_data_i`` to the ALU.
 
 ::
 
-  cycle          t-1        t          t+1        t+2
-  X              MOV R7,A   MOV R7,A   MOV R7,A   next
-                 (stall)    (stall)    (retire)
-  out_credit_i   0          1          0          0
-  credits        0          0          1          0
-  push           0          0          1          0
-  out_valid_o    0          0          0          1
+  cycle             k-2      k-1       k       k+1      k+2
+  address_o     |  a+1   |  a+1   |  a+1   |  a+1   |  a+2   |
+  X             |MOV A,R7|MOV A,R7|MOV A,R7|MOV A,R7| I(a+1) |
+  in_valid_i    __________________/--------\__________________
+  in_data_i     |        |        |   F    |        |        |
+  not_empty     ___________________________/--------\_________
+  stall         ---------------------------\__________________
+  retire        ___________________________/------------------
+  pop           ___________________________/--------\_________
+  ACC           |  old   |  old   |  old   |  old   |   F    |
+  in_credit_o   ____________________________________/---------
+
+Push stalled on no credit: MOV R7,A at address a, credit pulsed in cycle t.
+The credit counts from cycle t+1; the flit shows in the cycle after the push
+executes.
+
+::
+
+  cycle             t-2      t-1       t       t+1      t+2
+  address_o     |  a+1   |  a+1   |  a+1   |  a+1   |  a+2   |
+  X             |MOV R7,A|MOV R7,A|MOV R7,A|MOV R7,A| I(a+1) |
+  out_credit_i  __________________/--------\__________________
+  credits       |   0    |   0    |   0    |   1    |   0    |
+  stall         ---------------------------\__________________
+  retire        ___________________________/------------------
+  push          ___________________________/--------\_________
+  out_valid_o   ____________________________________/---------
+  out_data_o    |  old   |  old   |  old   |  old   |  ACC   |
 
 Credit protocol
 ===============
 
 Both channels follow one rule: at most one flit per cycle, one credit per
 pulse, and a credit pulsed in cycle t may be spent from cycle t+1 on, never in
-cycle t. Flits are delivered and consumed in order with no drop while both
-sides honor credits. Both partners of a channel are reset together.
+cycle t. Flits are delivered and consumed in order, with no drop while both
+sides honor credits. Both partners of a channel are reset together with the
+core (see Reset).
 
 Input channel
 -------------
 
-The sender starts with IN_CREDITS credits. The input port keeps the count of
-credits the sender holds: IN_CREDITS at reset, minus one per flit received,
-plus one per ``in_credit_o`` pulse.
+The input port keeps S, the count of credits the sender holds: IN_CREDITS at
+reset, minus one per flit received, plus one at the end of each cycle in which
+``in_credit_o`` is high.
 
-- A flit (``in_valid_i`` high) while that count is non-zero is written into
-  the buffer at the end of the cycle.
-- A flit while that count is zero is an **input overflow** trip. The flit is
-  not written.
-- A pop frees the head slot at the end of its cycle; ``in_credit_o`` is a flop
-  that pulses in the next cycle.
-- At all times: occupancy + credits the sender holds + ``in_credit_o`` =
-  IN_CREDITS.
+- A flit (``in_valid_i`` high) while S > 0 is written at the tail of the
+  buffer at the end of the cycle.
+- A flit while S = 0 is an **input overflow**: a trip in that cycle. The flit
+  is not written. This includes a flit in the very cycle of the
+  ``in_credit_o`` pulse that returns the sender's only credit.
+- A pop frees the head slot at the end of its cycle; ``in_credit_o`` is a
+  flop and pulses in the next cycle, exactly once per pop. A write and a pop
+  in the same cycle are allowed; the pop takes the old head.
+- Occupancy invariant, in every cycle (an assertion in glint_in_port)::
+
+    occupancy + S + in_credit_o = IN_CREDITS
+
+  so a flit sent with a credit always finds a free slot.
+- The head data is defined only while the buffer is not empty. While it is
+  empty the head is a slot that was never written (unknown after reset) or
+  was already consumed; it is never read then, because an R7 read stalls.
+
+IN_CREDITS = 1: a flit in cycle j, popped in j+1, its credit returned in j+2,
+the next flit in j+3 at the earliest. A flit in j+2 would be an input
+overflow.
 
 ::
 
-  cycle         0    1    2    3    4
-  in_valid_i    1    0    0    0    0
-  occupancy     0    1    1    0    0
-  pop           0    0    1    0    0
-  in_credit_o   0    0    0    1    0
-  sender holds  4    3    3    3    4      (IN_CREDITS = 4)
-
-The earliest pop of the flit of cycle 0 is in cycle 1, the first cycle in
-which it is in the buffer; the pop shown is in cycle 2.
+  cycle              j       j+1      j+2      j+3      j+4
+  in_valid_i    ---------\_________________/--------\_________
+  occupancy     |   0    |   1    |   0    |   0    |   1    |
+  pop           _________/--------\___________________________
+  in_credit_o   __________________/--------\__________________
+  sender holds  |   1    |   0    |   0    |   1    |   0    |
 
 Output channel
 --------------
 
-The output port starts with OUT_CREDITS credits in hand.
+The output port keeps K, the credits in hand: OUT_CREDITS at reset, minus one
+per push, plus one at the end of each cycle in which ``out_credit_i`` is high.
 
-- A push needs a credit in hand in its cycle; it loads ``out_data_o`` with
-  ACC and raises ``out_valid_o`` for exactly one cycle, the next one, and uses
-  the credit.
-- ``out_credit_i`` adds one credit at the end of its cycle.
-- ``out_credit_i`` while OUT_CREDITS credits are already in hand is a
-  **credit overflow** trip, whatever else happens in that cycle.
+- A push needs K > 0 in its cycle (else the instruction stalls). It loads
+  ``out_data_o`` with ACC and raises ``out_valid_o`` for exactly one cycle,
+  the next one. ``out_data_o`` holds its value between flits.
+- ``out_credit_i`` while K = OUT_CREDITS is a **credit overflow**: a trip in
+  that cycle, whatever else happens in it (a push in the same cycle is not
+  accepted, since the trip halts it).
+- After a credit overflow K saturates at OUT_CREDITS: further pulses leave it
+  there (the trip has already happened). K also keeps counting returned
+  credits after any other trip, so a later overflow is still seen, but it
+  changes nothing visible.
+- Seen from outside: K + flits sent whose credit has not come back =
+  OUT_CREDITS, while the receiver honors credits. The port asserts
+  K <= OUT_CREDITS.
 
 No output buffer is needed: the core pushes at most one flit per cycle.
+
+OUT_CREDITS = 1: a push in cycle j, its flit in j+1, the receiver's credit in
+j+2, usable in j+3. A pulse in cycle j (K = 1 = OUT_CREDITS before the push
+spends it) would be a credit overflow.
+
+::
+
+  cycle              j       j+1      j+2      j+3      j+4
+  push          ---------\_________________/--------\_________
+  credits       |   1    |   0    |   0    |   1    |   0    |
+  out_valid_o   _________/--------\_________________/---------
+  out_credit_i  __________________/--------\__________________
 
 Fail-safe state
 ===============
 
-====================  ============  ===========================================
-cause                 detected by   condition, in the cycle of detection
-====================  ============  ===========================================
-illegal opcode        fetch_ctrl    X valid, opcode phase, fetch register is
-                                    not one of the 55 legal opcodes
-input overflow        in_port       ``in_valid_i`` while the sender holds no
-                                    credit
-credit overflow       out_port      ``out_credit_i`` while OUT_CREDITS credits
-                                    are in hand
-watchdog              supervisor    the last WDOG_CYCLES cycles all had
-                                    ``out_valid_o`` low
-====================  ============  ===========================================
+Four causes, each detected in one cycle, the *trip cycle*:
 
-In the cycle a trip is detected (trip cycle):
+================  ============================  ==========  ==================================
+cause             ``trip_cause``                unit        trip cycle
+================  ============================  ==========  ==================================
+illegal opcode    ``TRIP_ILLEGAL_OPCODE``       fetch_ctrl  the cycle in which a byte that is
+                                                            not one of the 55 legal opcodes is
+                                                            in X in the opcode phase: the
+                                                            cycle after it was fetched
+input overflow    ``TRIP_IN_OVERFLOW``          in_port     the cycle in which ``in_valid_i``
+                                                            is high while S = 0
+credit overflow   ``TRIP_OUT_CREDIT_OVERFLOW``  out_port    the cycle in which
+                                                            ``out_credit_i`` is high while
+                                                            K = OUT_CREDITS
+watchdog          ``TRIP_WATCHDOG``             supervisor  cycle WDOG_CYCLES with no output
+                                                            flit since reset; cycle
+                                                            f + WDOG_CYCLES + 1 after the last
+                                                            flit in cycle f (see Watchdog)
+================  ============================  ==========  ==================================
 
-- the instruction in X does not retire: no register, flag, pop or push;
-- the fetch PC and fetch register do not load;
+In the trip cycle t the supervisor's ``halt`` is already high
+(combinationally), so:
+
+- the instruction in X does not retire: no ACC, C, Z or Rn write, no pop, no
+  push;
+- the fetch PC, fetch register and phase do not load; ``code_i`` is not
+  captured;
 - the output flops do not load.
 
-From the next cycle on ``fail_safe_o`` is high and stays high until
-``rst_ni`` falls. The core is halted: ``psen_n_o`` high, nothing fetched,
-nothing retired, no pop, no push, no ``in_credit_o`` pulse, and
-``out_valid_o`` is low in every cycle in which ``fail_safe_o`` is high. The
-input port keeps its credit accounting and the output port keeps counting
-credits (so a later overflow is still seen), but the first trip wins: later
-causes change nothing visible. When several causes trip in the same cycle the
-recorded cause is the first in the table above.
+Still visible in cycle t: a flit on ``out_valid_o`` from a push retired in
+cycle t-1 (it had its credit), and an ``in_credit_o`` pulse for a pop in cycle
+t-1. The input port still writes a flit that has a credit.
+
+From cycle t+1 on, until ``rst_ni`` falls: ``fail_safe_o`` is high, the core
+is halted (``psen_n_o`` high, ``address_o`` held, nothing fetched, nothing
+retired, no pop, no push), ``in_credit_o`` and ``out_valid_o`` are low,
+``out_data_o`` holds, ``trip_cause`` holds and the watchdog stops counting.
+The input port keeps accepting flits that have a credit, so the sender's
+credits run out; the output port keeps counting returned credits.
 
 ::
 
-  cycle          t-1       t (trip)   t+1       t+2
-  trip           0         1          -         -
-  halt           0         1          1         1
-  fail_safe_o    0         0          1         1
-  psen_n_o       0         0          1         1
-  retire         1         0          0         0
-  out_valid_o    -         (from t-1) 0         0
+  cycle             t-1       t       t+1      t+2
+  cause         |  none  |  yes   |ignored |ignored |
+  halt          _________/---------------------------
+  fail_safe_o   __________________/------------------
+  psen_n_o      __________________/------------------
+  retire        ---------\___________________________
+  out_valid_o   |        |push t-1|   0    |   0    |
+  in_credit_o   |        |pop t-1 |   0    |   0    |
+  trip_cause    |  NONE  |  NONE  | cause  | cause  |
+
+The first trip wins. When several causes are present in the same cycle, the
+halt is the same and ``trip_cause`` records the first in this order: illegal
+opcode, input overflow, credit overflow, watchdog. A cause in a later cycle
+changes nothing visible.
 
 Watchdog
 --------
 
-The supervisor counts consecutive cycles with ``out_valid_o`` low. The count
-is 0 in cycle 0 and in the cycle after each flit. It trips in the cycle in
-which the count reaches WDOG_CYCLES, i.e. after WDOG_CYCLES consecutive cycles
-without a flit:
+The supervisor counts quiet cycles. The count is 0 in cycle 0 and in the
+cycle after each output flit (``out_valid_o`` high), and grows by one in
+every other cycle. The supervisor trips in the cycle in which the count
+equals WDOG_CYCLES (W below); a flit in that cycle is too late.
 
-- with no flit at all, the trip cycle is cycle WDOG_CYCLES and ``fail_safe_o``
-  rises in cycle WDOG_CYCLES + 1;
-- a flit in cycle WDOG_CYCLES - 1, the last permitted cycle, prevents it;
-- after a flit in cycle f, the next flit must come by cycle f + WDOG_CYCLES,
-  or the trip cycle is f + WDOG_CYCLES + 1.
+=========================  ===================  ===============  ========================
+situation                  last permitted flit  trip cycle       ``fail_safe_o`` rises
+=========================  ===================  ===============  ========================
+no flit since reset        cycle W - 1          cycle W          cycle W + 1
+last flit in cycle f       cycle f + W          cycle f + W + 1  cycle f + W + 2
+=========================  ===================  ===============  ========================
 
-The count does not run once ``fail_safe_o`` is high. A stall does not pause
-it: a program that stops sending trips the watchdog, whatever the reason.
+::
+
+  cycle              f       f+1      f+2      ...      f+W     f+W+1    f+W+2
+  out_valid_o   ---------\______________________________________________________
+  count         |        |   0    |   1    |  ...   |  W-1   |   W    |   W    |
+  cause         |        |        |        |        |        |watchdog|        |
+  fail_safe_o   ______________________________________________________/---------
+
+A stall does not pause the count: a program that stops sending trips the
+watchdog, whatever the reason. The count stops once ``fail_safe_o`` is high.
 
 Reset
 =====
 
-``rst_ni`` asserts asynchronously. Its deassertion must be synchronous to
-``clk_i``; the integrator provides the reset synchronizer, so no flit can be
-lost in a window between the pin and the core. Every flop of control state,
-every architectural register and every output flop is reset; only the input
-buffer storage is not (it is never read before it is written). After reset:
-fetch starts at 00h in cycle 1, ACC = 00h, C = 0, Z = 1, R0-R6 = 00h, the
-sender holds IN_CREDITS credits, OUT_CREDITS credits are in hand, the
-watchdog count is 0 and ``fail_safe_o`` is low. A flit presented while
-``rst_ni`` is low is not received.
+``rst_ni`` asserts asynchronously: every reset flop takes its reset value as
+soon as ``rst_ni`` falls, without a clock. Its deassertion must be synchronous
+to ``clk_i``; the integrator provides the reset synchronizer. The block has no
+internal synchronizer, so no flit can be lost in a window between the pin and
+the core. The release is timed like an input (see Timing).
+
+Every flop of control state, every architectural register and every output
+flop is reset. The input buffer storage is the only state that is not: it is
+never read before it is written.
+
+================================  ============================================
+state                             value during and after reset
+================================  ============================================
+ACC, C, Z                         00h, 0, 1
+R0-R6                             00h
+fetch PC, ``address_o``           00h, 0000h
+fetch register, valid             00h, invalid (X idle in cycles 0 and 1)
+phase, held opcode and PC         opcode phase, 00h, 00h
+run state, ``psen_n_o``           START, 1
+input buffer storage              not reset
+occupancy, indices                0, 0
+S (sender's credits)              IN_CREDITS
+``in_credit_o``                   0
+K (credits in hand)               OUT_CREDITS
+``out_valid_o``, ``out_data_o``   0, 00h
+watchdog count                    0
+``fail_safe_o``, trip cause       0, TRIP_NONE
+================================  ============================================
+
+Both partners of each channel reset together with the core. A flit presented
+while ``rst_ni`` is low is not received; the sender, reset too, gets its
+IN_CREDITS credits back and forgets flits in flight; the receiver forgets any
+flit and any credit it owed. A reset is legal at any time, also mid-stall with
+flits in flight: after release the core starts at 00h as in the first
+diagram.
 
 Timing
 ======
 
-50 MHz (20 ns) on sky130hd at the slow (ss, 100 C, 1.60 V) and fast (ff,
--40 C, 1.95 V) corners, every port constrained (``constraints/glint_solver.sdc``).
+50 MHz (20 ns) on sky130hd at the slow (ss, 100 C, 1.60 V) and the fast (ff,
+-40 C, 1.95 V) corners. Every port is constrained
+(``constraints/glint_solver.sdc``).
 
-============================  ==========================  =======================
-port                          budget                      reason
-============================  ==========================  =======================
-code_i                        input delay 60 % (12 ns)    the asynchronous code
-                                                          store needs most of the
-                                                          cycle after address_o
-in_valid_i, in_data_i,        input delay 20 % (4 ns)     partner's flop and wire
-out_credit_i
-all outputs                   output delay 20 % (4 ns)    partner's wire and setup
-============================  ==========================  =======================
+===============================================  ========================  ====================================
+port                                             budget                    reason
+===============================================  ========================  ====================================
+``code_i``                                       input delay 60 % (12 ns)  the asynchronous store's access
+                                                                           time lies between the ``address_o``
+                                                                           flop and the capture of ``code_i``:
+                                                                           it gets most of the cycle
+``in_valid_i``, ``in_data_i``, ``out_credit_i``  input delay 20 % (4 ns)   the partner's clock-to-output and
+                                                                           the wire
+``rst_ni`` (release)                             input delay 20 % (4 ns)   launched by the integrator's
+                                                                           synchronizer flop; the release is
+                                                                           timed for recovery and removal
+all outputs                                      output delay 20 % (4 ns)  the wire to the partner and its
+                                                                           setup; every output is a flop
+===============================================  ========================  ====================================
 
-After ``code_i`` only the fetch register capture and the branch target path
-(one 8-bit add, a 2:1 mux) remain: about 8 ns. Inputs of the channels feed the
-trip logic and the halt gating of the write enables, within 16 ns. Long paths
-found by synthesis are pipelined in the RTL, never fixed by relaxing the
-clock.
+After ``code_i`` only two paths remain, in about 8 ns: the capture into the
+fetch register, and the branch target (one 8-bit add of ``rel`` to the
+already biased opcode address, then a 2:1 mux into the fetch PC). The decode,
+the stall and the branch decision read flops only. The channel inputs feed
+the trip logic and, through ``halt``, the write enables; they have 16 ns. Long
+paths found by synthesis are pipelined in the RTL, never fixed by relaxing
+the clock.
 
 Targets
 =======
 
-Measured in test, none counting channel waits (stall cycles).
+The requirements' figures beside the design point. Measured in test, none
+counting channel waits. The measured column is filled by the integrator from
+the figures that ``make test`` prints for a release; it is empty until then.
 
-===========================================  ===========  ============  ==========
-figure                                       requirement  design point  measured by
-===========================================  ===========  ============  ==========
-one-byte instruction                         1 clock      1 clock       make test
-two-byte instruction                         2 clocks     2 clocks      make test
-taken SJMP / JZ                              <= 3 clocks  2 clocks      make test
-not-taken JZ                                 2 clocks     2 clocks      make test
-scan of 48 one-byte, 8 two-byte, 4 taken     <= 76        72 cycles     make test
-branches
-stalled pop resumes                          next clock   cycle k+1     make test
-===========================================  ===========  ============  ==========
+====================  ===========================  ============  ================================  ========
+figure                requirement                  design point  measured by                       measured
+====================  ===========================  ============  ================================  ========
+one-byte instruction  1 clock                      1 clock       ``make test``: instr_timing
+two-byte instruction  2 clocks                     2 clocks      ``make test``: instr_timing
+taken SJMP / JZ       at most 3 clocks             2 clocks      ``make test``: instr_timing
+not-taken JZ          2 clocks (two-byte)          2 clocks      ``make test``: instr_timing
+scan, 48 / 8 / 4      at most 76 cycles (1.52 µs)  72 cycles     ``make test``: perf_scan
+                                                   (1.44 µs)
+stalled pop resumes   on the clock after the flit  cycle k+1     ``make test``: stall_pop_resume,
+                                                                 pop_stall_credit_return
+====================  ===========================  ============  ================================  ========
 
-A scan's cycle count is the number of cycles between the retire strobes of the
-first instruction of two consecutive passes, less the stall cycles between
-them.
+The scan is 48 one-byte instructions, 8 two-byte instructions and 4 taken
+branches: 48 + 16 + 8 = 72 clocks at the design point. Its cycle count is the
+number of cycles between the retire strobes of the first instruction of two
+consecutive passes, less the stall cycles between them, counted only while
+the core runs (see Observation points).
 
 Unit interfaces
 ===============
@@ -476,11 +715,13 @@ imm_o               out  data_t            fetch register: the operand byte in
 retire_o            out  1                 comb; the instruction in X retires
                                            at the end of this cycle
 retire_pc_o         out  pc_t              comb; its opcode address
-stall_o             out  1                 comb; X is stalled on R7
+stall_o             out  1                 comb; X is stalled on R7 (the stall
+                                           formula, not gated by the run state)
 pop_o               out  1                 comb; retire of an R7 read
 push_o              out  1                 comb; retire of MOV R7,A
 illegal_opcode_o    out  1                 comb; illegal opcode in X, opcode
-                                           phase, not halted
+                                           phase, CTRL_RUN; not gated by
+                                           ``halt_i``, which it feeds
 ==================  ===  ================  ======================================
 
 Run state ``ctrl_state_e``: CTRL_START after reset, CTRL_RUN from cycle 1,
@@ -531,13 +772,15 @@ in_data_i         in   data_t  channel
 in_credit_o       out  1       channel; pulses the cycle after a pop
 pop_i             in   1       consume the head (only while not empty)
 not_empty_o       out  1       occupancy non-zero (from flops)
-head_data_o       out  data_t  oldest flit (from flops)
+head_data_o       out  data_t  oldest flit (from flops); undefined while
+                               the buffer is empty
 overflow_o        out  1       comb; ``in_valid_i`` with no sender credit
 ================  ===  ======  ===========================================
 
 Parameter IN_CREDITS. The buffer is a circular array of IN_CREDITS bytes with
 read and write indices that wrap at IN_CREDITS (not at a power of two). A
-write and a pop may happen in the same cycle.
+write and a pop may happen in the same cycle. Writes depend on ``in_valid_i``
+and S only, not on ``halt``. The storage is not reset.
 
 glint_out_port
 --------------
@@ -557,7 +800,11 @@ overflow_o          out  1       comb; ``out_credit_i`` with OUT_CREDITS in
                                  hand
 ==================  ===  ======  ===========================================
 
-Parameter OUT_CREDITS. ``out_valid_o`` loads ``push_i & ~halt_i``.
+Parameter OUT_CREDITS. ``out_valid_o`` loads ``push_i & ~halt_i``, and only
+such an accepted push spends a credit: a push held off by ``halt_i`` leaves
+the count alone. The credit count saturates at OUT_CREDITS; a credit pulse in
+the cycle of an accepted push is counted (the push spends one, the pulse adds
+one).
 
 glint_supervisor
 ----------------
@@ -574,7 +821,8 @@ fail_safe_o         out  1             sticky flop
 trip_cause_o        out  trip_cause_e  first cause, TRIP_NONE until a trip
 ==================  ===  ============  ======================================
 
-Parameter WDOG_CYCLES.
+Parameter WDOG_CYCLES. The count is ``count_width(WDOG_CYCLES)`` bits wide (25
+at the top of the range) and holds at WDOG_CYCLES.
 
 Observation points
 ==================
@@ -587,13 +835,20 @@ net          type           meaning
 ===========  =============  ================================================
 retire       1              an instruction retires at the end of this cycle
 retire_pc    pc_t           its opcode address
-stall        1              X is stalled on R7 this cycle
+stall        1              X is stalled on R7 this cycle (the stall formula)
 acc          data_t         ACC; after a retire edge, the retired result
 carry        1              C, likewise
 zero         1              Z, likewise
-trip_cause   trip_cause_e   the supervisor's recorded cause
+trip_cause   trip_cause_e   the supervisor's recorded cause; TRIP_NONE until
+                            the cycle after the trip cycle
 ===========  =============  ================================================
 
 In the cycle after a retire strobe, ``acc``, ``carry`` and ``zero`` hold the
 values that the retired instruction left. The PC after an instruction is the
 ``retire_pc`` of the next retirement.
+
+``stall`` follows the stall formula and is not gated by the run state: if the
+core halts while an R7 instruction is stalled, ``stall`` stays high for as
+long as the core is halted, although nothing retires, pops or pushes then. A
+measurement that subtracts stall cycles, such as the scan count, must count
+only cycles in which the core runs (``fail_safe_o`` low).

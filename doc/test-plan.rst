@@ -16,12 +16,14 @@ test from the specification, never from the design. Every test has a cycle
 watchdog (a kill after a fixed number of clock cycles fails the test), runs
 from random initial state (``--x-initial unique``, ``+verilator+rand+reset+2``
 with the run's seed), prints its seed and its measured figures, and ends with
-``TEST PASSED`` or ``TEST FAILED``.
+``TEST PASSED`` or ``TEST FAILED``. A bench selects its test with
+``+TEST=<name>`` and its seed with ``+SEED=<n>``.
 
 Environment
 ===========
 
-``tests/common/`` holds what the top-level tests share.
+``tests/common/`` holds what the top-level tests and the library self-test
+share; ``tests/top/`` holds the top-level bench and its monitors.
 
 ==========================  ================================================
 piece                       what it does
@@ -31,26 +33,31 @@ piece                       what it does
                             ``glint_prog_gen`` (random legal programs)
 code-store model            asynchronous 256-byte array read at
                             ``address_o`` while ``psen_n_o`` is low; drives a
-                            changing garbage byte while it is high; flags
+                            fresh random byte while it is high; flags
                             ``address_o[14:8] != 0``
 sender BFM                  holds IN_CREDITS credits, spends one per flit
                             from the cycle after each credit pulse, random
                             gaps on the run's seed; a mode that sends one
                             flit without a credit
 receiver BFM                takes every flit, returns its credit after a
-                            random delay (withholding credits at random);
-                            a mode that returns one credit too many
+                            random delay (withholding credits at random on
+                            the run's seed); a mode that returns one credit
+                            too many
 retire monitor              bound into glint_solver on the observation nets
                             of the specification; steps the model on every
-                            retire and compares PC, ACC, C and Z
+                            retire and compares PC, ACC, C and Z; keeps a
+                            cycle model of the X stage, the credit counts and
+                            the watchdog, and checks stall, retire, pops,
+                            pushes, ``in_credit_o``, ``out_valid_o`` and the
+                            trip cycle and cause
 output scoreboard           compares every output flit, in order, with the
                             model's pushes; at the end checks that every
                             expected flit came
 protocol checks             SVA from the testbench side: no output flit
                             without a credit in hand, no ``out_valid_o``
                             while ``fail_safe_o``, no credit pulse beyond the
-                            sender's count, ``fail_safe_o`` never falls
-                            without reset
+                            sender's count, outputs at their reset values in
+                            reset, ``fail_safe_o`` never falls without reset
 ==========================  ================================================
 
 Program emitter
@@ -77,122 +84,12 @@ address, the next PC, ACC, C, Z and any pushed byte), waiting for input (an
 R7 read with no flit; nothing changes) or illegal opcode (nothing changes).
 It has no notion of time.
 
-Unit tests
-==========
-
-Each unit has its own bench in ``tests/unit/<unit>/`` and its own
-expectation, written from the specification's unit interface.
-
-==============  ==============================================================
-unit            checks
-==============  ==============================================================
-in_port         random write / pop traffic against a queue model at depths 1,
-                3 and 4; occupancy invariant; ``in_credit_o`` exactly one
-                cycle after each pop; overflow exactly when the sender holds
-                no credit; the overflowing flit is not stored; reset with
-                flits buffered
-out_port        random push / credit traffic against a counter model at
-                OUT_CREDITS 1, 2 and 4; ``out_valid_o`` one cycle after a
-                push with the pushed data; ``halt_i`` blocks loading;
-                overflow exactly at OUT_CREDITS in hand; ``credit_avail_o``
-supervisor      each cause alone; causes in the same cycle (priority of the
-                specification); later causes do not change the recorded one;
-                ``fail_safe_o`` sticky until reset; ``halt_o`` in the trip
-                cycle; watchdog trip cycle exact from reset and from a flit,
-                a flit in the last permitted cycle, small WDOG_CYCLES
-datapath        every instruction's effect on ACC, C, Z and R0-R6 against an
-                independent model, random operands, R7 source from
-                ``pop_data_i``; no write without ``retire_i``; branch target
-                for all 256 x 256 base and rel values; reset values
-fetch_ctrl      a code-store array and random stall inputs; address sequence,
-                phase, retire strobes and retire PC against a cycle model of
-                the specification's pipeline; stall freeze; taken and
-                not-taken branches resolved in the opcode phase; every one of
-                the 201 illegal opcodes trips and is never retired; an
-                operand byte equal to an illegal opcode does not trip;
-                ``halt_i`` stops fetch and raises ``psen_n_o``
-==============  ==============================================================
-
-Top-level tests
-===============
-
-Run on ``tb_glint_solver`` selected by ``+TEST=<name>``, with the default
-parameters and with a non-power-of-two build (IN_CREDITS = 3,
-OUT_CREDITS = 2).
-
-======================  =======================================================
-test                    what it shows
-======================  =======================================================
-instr_each              every instruction of the table, with every register
-                        R0-R7 where it takes one, against the model
-instr_timing            one-byte 1 clock, two-byte 2 clocks, taken SJMP, taken
-                        JZ and not-taken JZ 2 clocks each, from the retire
-                        strobes
-perf_scan               48 one-byte, 8 two-byte and 4 taken branches with no
-                        channel waits: requires at most 76 cycles per scan
-                        and reports the figure against the design point 72
-route_scan              a route-locking scan (pop track and point bytes,
-                        ANL / ORL / XRL, push aspects, SJMP back), hundreds of
-                        scans with random input, sender gaps and credit
-                        withholding on fixed seeds
-stall_pop_resume        a pop stalled on an empty buffer executes in cycle
-                        k+1 after the flit of cycle k
-stall_push_resume       a push stalled on no credit executes in the cycle
-                        after the credit pulse
-random_prog             random legal programs with bounded forward and
-                        backward branches, a fixed number of retirements,
-                        against the model
-reset_in_operation      random program with ``rst_ni`` asserted at random
-                        cycles; after each reset the model restarts and both
-                        channel partners reset
-addc_ff_01_carry        corner: ADDC with FFh + 01h + C = 1 gives 01h, C = 1,
-                        Z = 0 (immediate and register forms)
-rel_wrap_negative       corner: a negative rel near 00h wraps the target past
-                        00h to the top of the store
-pop_stall_credit_return corner: a pop stalls in the same cycle as an
-                        ``in_credit_o`` pulse, and in the same cycle as an
-                        ``out_credit_i`` pulse
-reset_mid_stall         corner: ``rst_ni`` asserted while a pop or push is
-                        stalled and flits are in flight on both channels
-illegal_opcode          each of the 201 illegal opcodes: trip, no retire,
-                        ``fail_safe_o`` the next cycle, ``psen_n_o`` high, no
-                        output flit afterwards
-in_overflow             sender sends without a credit: trip in that cycle
-out_credit_overflow     receiver returns one credit too many: trip
-watchdog                no flit: trip cycle WDOG_CYCLES; a flit in the last
-                        permitted cycle prevents it
-======================  =======================================================
-
-Cover points
-============
-
-Each is a named ``cover property`` in the top-level bench; the coverage run
-reads them from the coverage data file.
-
-=============================  ================================================
-cover point                    event
-=============================  ================================================
-cp_addc_ff_01_carry            ADDC retires with ACC = FFh, source 01h, C = 1
-cp_rel_wrap_negative           taken branch with negative rel and target > PC
-cp_pop_stall_in_credit         pop stalled while ``in_credit_o`` is high
-cp_pop_stall_out_credit        pop stalled while ``out_credit_i`` is high
-cp_reset_mid_stall             ``rst_ni`` falls while X is stalled and a flit
-                               is buffered or on the channel
-cp_push_stall                  MOV R7,A stalled on no credit
-cp_simultaneous_write_pop      input buffer written and popped in one cycle
-cp_buffer_full                 input buffer occupancy reaches IN_CREDITS
-cp_credits_exhausted           no output credit in hand
-cp_taken_sjmp, cp_taken_jz,    each branch outcome
-cp_not_taken_jz
-cp_trip_<cause>                each of the four trip causes
-cp_wdog_last_cycle             flit in the last permitted watchdog cycle
-=============================  ================================================
-
 Regression lists
 ================
 
-``tests/cases/*.list`` name the builds and the runs; ``make test`` reads them
-all. Lines:
+``tests/cases/<list>.list`` name the builds and the runs; ``make test``
+(``tests/regress.sh``) reads them all, builds every build in ``build/sim/``
+and runs every run. Lines:
 
 ::
 
@@ -200,7 +97,337 @@ all. Lines:
   run   <build> <test> <seed> [+plusarg ...]
   known <build> <test> <seed> [+plusarg ...] -- <reason>
 
-A ``known`` line is a test that fails today: it runs, its result is printed,
-and it does not fail ``make test``. It is also listed in the README's known
-issues. A ``run`` line passes only with exit status 0, a ``TEST PASSED``
-line and no error line.
+A ``run`` line passes only with exit status 0, a ``TEST PASSED`` line and no
+``TEST FAILED``, ``%Error`` or ``%Fatal`` line. A ``known`` line is a test
+that fails today: it runs, its result is printed, and it does not fail
+``make test``; it is also listed in the README's known issues.
+
+==============  ===================  =============================================
+list            bench                builds (parameters)
+==============  ===================  =============================================
+``unit_a``      tb_glint_in_port     in_port_c1, c3, c4, c16 (IN_CREDITS)
+``unit_a``      tb_glint_out_port    out_port_c1, c2, c4, c16 (OUT_CREDITS)
+``unit_a``      tb_glint_supervisor  supervisor_w16, w37, w4096, w65537
+                                     (WDOG_CYCLES; 65537 needs a 17-bit count)
+``top``         tb_glint_solver      top_default (IN_CREDITS 4, OUT_CREDITS 4,
+                                     WDOG_CYCLES 4096), top_in3_out2 (3, 2, 4096),
+                                     top_wdog64 (4, 4, 64)
+``tb_lib``      tb_glint_tb_lib      tb_lib (4, 4), tb_lib_3_1 (3, 1)
+``gate``        tb_glint_gate        gate_rtl (default parameters)
+==============  ===================  =============================================
+
+The benches of glint_fetch_ctrl and glint_datapath (``tests/unit/fetch_ctrl``
+and ``tests/unit/datapath``) exist but are in no list yet, so ``make test``
+does not run them.
+
+Unit tests
+==========
+
+Each unit has its own bench in ``tests/unit/<unit>/`` and its own
+expectation, written from the specification's unit interface. Every test of
+``unit_a`` runs at seeds 1, 2 and 3 on every build of its bench, except that
+supervisor_w65537 runs only its watchdog and reset tests, at seed 1.
+
+glint_in_port
+-------------
+
+``tb_glint_in_port``, a queue model of the buffer and a count of the
+sender's credits. Builds at IN_CREDITS 1, 3, 4 and 16.
+
+==============  ==============================================================
+test            what it shows
+==============  ==============================================================
+overflow        input overflow exactly when the sender holds no credit, also
+                in the cycle of an ``in_credit_o`` pulse; the overflowing flit
+                is never stored
+credit_timing   ``in_credit_o`` high exactly in the cycle after each pop
+write_pop       a write and a pop in one cycle: the head leaves, the new flit
+                queues
+full            fill to IN_CREDITS and drain by different amounts, so that the
+                indices wrap at IN_CREDITS from every start position
+reset_buffered  reset with flits buffered and a credit pulse owed: buffer
+                empty, pulse gone, IN_CREDITS credits back, stale flits never
+                shown
+random          random traffic in phases of different send, pop and violation
+                rates, with resets at random cycles; occupancy invariant
+==============  ==============================================================
+
+glint_out_port
+--------------
+
+``tb_glint_out_port``, a counter model of the credits in hand. Builds at
+OUT_CREDITS 1, 2, 4 and 16.
+
+==================  ==========================================================
+test                what it shows
+==================  ==========================================================
+push_valid          ``out_valid_o`` and ``out_data_o`` one cycle after each
+                    push, ``out_data_o`` held between flits
+halt                ``halt_i`` blocks the output flops and spends no credit
+credit_overflow     credit overflow exactly with OUT_CREDITS in hand, also
+                    when a push spends a credit in the same cycle; none one
+                    below
+credits_exhausted   pushing every credit drops ``credit_avail_o`` in the next
+                    cycle; a credit in cycle t raises it in t+1, not in t
+credit_saturation   after a credit overflow the count stays at OUT_CREDITS;
+                    exactly OUT_CREDITS pushes then empty it
+reset_mid           reset with a flit on the output and credits spent
+random              random traffic in phases of different push, credit, halt
+                    and violation rates, with resets at random cycles
+==================  ==========================================================
+
+glint_supervisor
+----------------
+
+``tb_glint_supervisor``, trip sources and flits driven by the bench. Builds
+at WDOG_CYCLES 16, 37, 4096 and 65537.
+
+================  ============================================================
+test              what it shows
+================  ============================================================
+cause_each        each cause alone: ``halt_o`` in the trip cycle,
+                  ``fail_safe_o`` and the cause from the next
+priority          every combination of causes in one cycle, recorded in the
+                  specification's priority; the watchdog joins at cycle
+                  WDOG_CYCLES
+first_wins        a later cause, of any priority, changes nothing visible
+sticky            ``fail_safe_o`` and ``halt_o`` stay high until reset; a new
+                  trip after reset records its own cause
+wdog_reset        no flit: trip cycle WDOG_CYCLES, also when a reset restarts
+                  the count part way
+wdog_flit         after a flit in cycle f the trip cycle is
+                  f + WDOG_CYCLES + 1; a chain of flits each in the last
+                  permitted cycle holds it off
+wdog_last_cycle   a flit in cycle WDOG_CYCLES - 1 prevents the trip; the next
+                  trip comes WDOG_CYCLES + 1 cycles after that flit
+wdog_late_flit    a flit in the trip cycle itself does not prevent the trip
+reset_trip        ``rst_ni`` inside a trip cycle records nothing; reset in the
+                  fail-safe state clears it
+random            random flit gaps and causes in phases, fail-safe held for a
+                  random time, resets at random cycles
+================  ============================================================
+
+glint_datapath
+--------------
+
+``tb_glint_datapath`` with its own decoder of the table
+(``tb_glint_ref_decode_pkg``) and an independent model. ``+TEST=all`` runs
+every test. Not yet in a regression list.
+
+==================  ==========================================================
+test                what it shows
+==================  ==========================================================
+reset_values        ACC = 00h, C = 0, Z = 1, R0-R6 = 00h
+instr_each          every instruction's effect on ACC, C, Z and R0-R6, R7
+                    source from ``pop_data_i``
+addc_ff_01_carry    FFh + 01h + C = 1 gives 01h, C = 1, Z = 0; FFh + 00h + 1
+                    gives 00h
+no_retire           no write without ``retire_i``
+branch_target_all   branch target for all 256 x 256 base and rel values
+random              random instructions and operands against the model;
+                    Z == (ACC == 0) at every cycle
+==================  ==========================================================
+
+glint_fetch_ctrl
+----------------
+
+``tb_glint_fetch_ctrl``: a code-store array, flop-driven Z, stall and trip
+inputs, a supervisor-style halt, and a cycle model of the specification's
+pipeline compared with the unit every cycle. ``+TEST=all`` runs every test.
+Not yet in a regression list.
+
+===================  =========================================================
+test                 what it shows
+===================  =========================================================
+reset_first_fetch    ``psen_n_o`` high in cycle 0, fetch of 00h in cycle 1,
+                     first retire in cycle 2
+one_byte_b2b         one retire per clock
+two_byte             two-byte instructions at every odd address up to FFh,
+                     the last taking its operand from 00h
+branches             taken SJMP, taken JZ and not-taken JZ resolved in the
+                     opcode phase; wrong-path bytes are illegal and never
+                     fetched
+rel_wrap_negative    backward rel past 00h (SJMP and JZ), forward past FFh
+stall                pop and push stalls freeze fetch and resume in the first
+                     cycle the flag is up; two-byte instructions never stall
+illegal_each         each of the 201 illegal opcodes trips in its opcode phase
+                     and never retires; the same value as an operand does not
+halt                 a trip from another cause in cycle t: no retire and no
+                     fetch from t on, ``psen_n_o`` high from t + 1
+reset_mid_stall      reset while a pop or a push is stalled; the first fetch
+                     then runs as after any reset
+random               random closed programs, stall inputs and Z, occasional
+                     illegal opcodes, trips and resets in operation
+===================  =========================================================
+
+Library self-test
+-----------------
+
+``tb_glint_tb_lib`` tests the shared library without the core: the emitter's
+encodings and labels, the reference model on programs worked by hand from
+the specification (``model``, including all 201 illegal opcodes), the
+generator's guarantees over many seeds (``generator``), the code store
+(``code_store``) and both channel BFMs back to back through a
+credit-honoring loop (``channels``: credit timing, gaps, delays,
+withholding, extra credit, violation, reset mid-stream). The lists run
+``+TEST=all``, which runs ``emitter``, ``model``, ``generator``,
+``code_store`` and ``channels``, at IN_CREDITS 4 with OUT_CREDITS 4, and at
+IN_CREDITS 3 with OUT_CREDITS 1.
+
+Top-level tests
+===============
+
+Run on ``tb_glint_solver`` selected by ``+TEST=<name>``, with the default
+parameters (build top_default), with a non-power-of-two build (top_in3_out2:
+IN_CREDITS = 3, OUT_CREDITS = 2) and with a small watchdog (top_wdog64:
+WDOG_CYCLES = 64). top_default runs every test; top_in3_out2 every test but
+watchdog; top_wdog64 runs watchdog, stall_pop_resume and stall_push_resume.
+Random tests run on several seeds.
+
+=======================  ======================================================
+test                     what it shows
+=======================  ======================================================
+instr_each               every instruction of the table, with every register
+                         R0-R7 where it takes one, against the model
+instr_timing             from the retire strobes: one-byte 1 clock, two-byte 2
+                         clocks, taken SJMP, taken JZ and not-taken JZ 2
+                         clocks each; ``address_o`` and ``psen_n_o`` from
+                         reset release on, and in each opcode and operand
+                         phase
+perf_scan                48 one-byte, 8 two-byte and 4 taken branches: each
+                         pass, less its channel waits, takes 72 cycles (design
+                         point) and at most 76 (requirement); prints the
+                         figure
+route_scan               a route-locking scan (pop track and point bytes, ANL,
+                         ORL, XRL, push aspects, SJMP back), hundreds of scans
+                         with random input, sender gaps and credit withholding
+                         on fixed seeds
+stall_pop_resume         a pop stalled on an empty buffer executes in cycle
+                         k+1 after the flit of cycle k; ``in_credit_o`` in k+2
+stall_push_resume        a push stalled on no credit executes in the cycle
+                         after the credit pulse
+random_prog              random legal programs with bounded forward and
+                         backward branches, a fixed number of retirements,
+                         against the model
+reset_in_operation       random program with ``rst_ni`` asserted at random
+                         cycles; after each reset the model restarts and both
+                         channel partners reset
+addc_ff_01_carry         corner: ADDC with FFh + 01h + C = 1 gives 01h, C = 1,
+                         Z = 0 (immediate, register and R7 forms)
+rel_wrap_negative        corner: a negative rel near 00h wraps the target past
+                         00h to the top of the store; sequential fetch wraps
+                         from FFh to 00h
+pop_stall_credit_return  corner: a pop stalls in the same cycle as an
+                         ``in_credit_o`` pulse, and in the same cycle as an
+                         ``out_credit_i`` pulse; it still resumes in the cycle
+                         after its flit
+reset_mid_stall          corner: ``rst_ni`` asserted while a pop or a push is
+                         stalled and flits are in flight on both channels
+illegal_opcode           each of the 201 illegal opcodes: trip, no retire,
+                         ``fail_safe_o`` the next cycle, ``psen_n_o`` high, no
+                         output flit afterwards; the same byte as an operand
+                         does not trip
+in_overflow              the sender sends without a credit: trip in that cycle
+out_credit_overflow      the receiver returns one credit too many: trip; one
+                         extra credit while a flit's credit is owed is legal
+watchdog                 trip cycle exact from reset and from a flit; a flit
+                         in the last permitted cycle prevents the trip, one a
+                         cycle later does not
+=======================  ======================================================
+
+Corner cases of the requirements
+--------------------------------
+
+Each corner of the requirements is a named test, at the top and, where the
+unit can show it, in a unit bench.
+
+================================================  =======================  =============================
+corner                                            top-level test           unit test
+================================================  =======================  =============================
+ADDC with FFh plus 01h plus a set carry           addc_ff_01_carry         datapath: addc_ff_01_carry
+a negative rel that wraps the PC past 00h         rel_wrap_negative        fetch_ctrl: rel_wrap_negative
+a pop stall in the same cycle as a credit return  pop_stall_credit_return  none: the stall and both
+                                                                           channels meet only at the top
+reset asserted mid-stall with flits in flight     reset_mid_stall          fetch_ctrl: reset_mid_stall;
+                                                                           in_port: reset_buffered;
+                                                                           out_port: reset_mid
+================================================  =======================  =============================
+
+Gate-level smoke test
+=====================
+
+``tests/gate/tb_glint_gate.sv`` runs a short channel program on glint_solver
+at the default parameters: four pops and four pushes per pass with ANL, ORL,
+XRL, SETB C, ADDC A,#D, SWAP A, a taken JZ over a trap byte and an SJMP back
+to 00h, two passes, eight input flits. The expected output flits are worked
+out by hand from the instruction table. The sender sends every third cycle
+and the receiver returns credits every sixteenth, so pops stall on an empty
+buffer and pushes stall with no credit in hand. The bench checks that every
+control output (``psen_n_o``, ``address_o``, ``in_credit_o``,
+``out_valid_o``, ``out_data_o``, ``fail_safe_o``) is known from reset release
+on and at its reset value in cycle 0, that no fetch leaves the 256-byte
+store, that no flit is sent without a credit, that the flits arrive in order
+with the expected values, that the sender holds its IN_CREDITS credits again
+at the end, and that ``fail_safe_o`` stays low. It has no internal names, so it runs on a
+netlist.
+
+- ``make gate``: Icarus Verilog with the kit's cell models (``primitives.v``
+  and ``sky130_fd_sc_hd.v``, ``-DFUNCTIONAL -DUNIT_DELAY=#1``) on the netlist
+  of ``make pnr`` (``6_final.v``; ``GATE_NETLIST`` names another, such as the
+  synthesized ``1_2_yosys.v``), started from X. It fails if ``PDK_ROOT`` is
+  not set or the netlist is missing. It is not part of ``make test``.
+- ``make test`` runs the same bench on the RTL through ``tests/cases/gate.list``
+  (build gate_rtl, test gate_smoke, seeds 1 to 3; the stimulus is fixed and
+  the seed only varies Verilator's random initial state), so that it stays
+  in lint and keeps passing.
+
+Cover points
+============
+
+There is no coverage target yet: ``make coverage``, ``make formal`` and
+``make mutants`` are not built. The cover properties below are declared in
+the top-level bench, but no make target reads them today.
+
+Separately, the retire monitor counts each event by the same name, and some
+tests require their events from those counts: instr_each (the three branch
+outcomes), route_scan (taken and not-taken JZ, credits exhausted),
+addc_ff_01_carry, rel_wrap_negative, pop_stall_credit_return (both credit
+events, and the uncovered count ``pop_stall_both_credits`` of a pop stalled
+while both credit pulses are high), in_overflow (buffer full) and watchdog
+(last permitted cycle, watchdog trip).
+
+===============================  =============================================
+cover property                   event
+===============================  =============================================
+cp_addc_ff_01_carry              ADDC retires with ACC = FFh, source 01h, C = 1
+cp_rel_wrap_negative             taken branch with negative rel and target
+                                 above its PC
+cp_pop_stall_in_credit           pop stalled while ``in_credit_o`` is high
+cp_pop_stall_out_credit          pop stalled while ``out_credit_i`` is high
+cp_reset_mid_stall               ``rst_ni`` falls while X is stalled and a
+                                 flit is buffered or on the channel
+cp_push_stall                    MOV R7,A stalled on no credit
+cp_simultaneous_write_pop        input buffer written and popped in one cycle
+cp_buffer_full                   input buffer occupancy reaches IN_CREDITS
+cp_credits_exhausted             no output credit in hand
+cp_taken_sjmp                    SJMP retires
+cp_taken_jz                      JZ retires taken
+cp_not_taken_jz                  JZ retires not taken
+cp_trip_illegal_opcode           trip on an illegal opcode
+cp_trip_in_overflow              trip on an input overflow
+cp_trip_out_credit_overflow      trip on a credit overflow
+cp_trip_watchdog                 watchdog trip
+cp_wdog_last_cycle               flit in the last permitted watchdog cycle
+===============================  =============================================
+
+All are declared in ``tests/top/glint_retire_monitor.sv`` except
+cp_reset_mid_stall, which is declared in ``tests/top/tb_glint_solver.sv``
+(the reset task counts the event just before it drives ``rst_ni`` low).
+
+Not yet built
+=============
+
+- Coverage: line and branch coverage of the RTL with exclusions, and the
+  reading of the cover points above.
+- Formal: SymbiYosys proofs of the key control properties.
+- Mutants: the table of one-line RTL faults and the tests that catch them.
