@@ -322,14 +322,20 @@ pop_stall_credit_return  corner: a pop stalls in the same cycle as an
                          ``out_credit_i`` pulse; it still resumes in the cycle
                          after its flit
 reset_mid_stall          corner: ``rst_ni`` asserted while a pop or a push is
-                         stalled and flits are in flight on both channels
+                         stalled and flits are in flight on both channels; a
+                         flit presented during reset is not received
 illegal_opcode           each of the 201 illegal opcodes: trip, no retire,
                          ``fail_safe_o`` the next cycle, ``psen_n_o`` high, no
                          output flit afterwards; the same byte as an operand
-                         does not trip
-in_overflow              the sender sends without a credit: trip in that cycle
+                         does not trip; 24 seeded random programs replayed
+                         with one executed opcode made illegal trip at the
+                         model's predicted place
+in_overflow              the sender sends without a credit: trip in that
+                         cycle, also when it falls in an ``in_credit_o`` cycle
 out_credit_overflow      the receiver returns one credit too many: trip; one
-                         extra credit while a flit's credit is owed is legal
+                         extra credit while a flit's credit is owed is legal;
+                         an extra credit in the cycle of a push with every
+                         credit in hand trips and the push does not happen
 watchdog                 trip cycle exact from reset and from a flit; a flit
                          in the last permitted cycle prevents the trip, one a
                          cycle later does not
