@@ -1,0 +1,2 @@
+tests/unit/datapath/tb_glint_ref_decode_pkg.sv
+tests/unit/datapath/tb_glint_datapath.sv
