@@ -1,7 +1,7 @@
 // Receiver BFM of the output channel: takes every flit, checks that it was
 // covered by a credit, and returns each credit after a random delay, one
 // pulse per cycle and in order. It withholds credits on command or at random,
-// and can return one that is not owed.
+// and can return one that is not owed; it tells which pulses overran.
 module glint_receiver_bfm #(
     parameter int unsigned OUT_CREDITS = 4
 ) (
@@ -11,6 +11,9 @@ module glint_receiver_bfm #(
     input  logic [7:0] out_data_i,
     output logic       out_credit_o
 );
+  // keeps the delay stream apart from the other BFMs' streams on one bench seed
+  localparam bit [31:0] SEED_SALT = 32'h2EC0_E002;
+
   bit [7:0] received_q[$];
   // cycles in which a due credit was held back, across resets
   int unsigned withheld_cycles;
@@ -19,6 +22,9 @@ module glint_receiver_bfm #(
   int unsigned delay_max;
   bit withhold_on;
   bit extra_pending;
+  // the pulse of the latest extra_credit() took the credits returned beyond
+  // the flits received
+  bit extra_excess_q;
   bit report_on;
   int unsigned random_hold_percent;
   int unsigned random_hold_max;
@@ -28,6 +34,12 @@ module glint_receiver_bfm #(
   // credits the sender holds as far as this receiver has given them
   int unsigned sender_credits_q;
   int unsigned error_count;
+  // pulses, extra or owed, that left the sender more than OUT_CREDITS
+  int unsigned excess_count;
+  // The BFM's own stream, made by set_seed() or, failing that, from the
+  // simulator's seed at the first draw. No initial block touches it, so a
+  // set_seed() at time 0 holds whichever initial block runs first.
+  glint_tb_pkg::glint_rng rng;
   // a random withholding period: on or off, and its cycles still to run
   bit random_held_q;
   int unsigned hold_left_q;
@@ -43,10 +55,12 @@ module glint_receiver_bfm #(
     delay_max = 1;
     withhold_on = 1'b0;
     extra_pending = 1'b0;
+    extra_excess_q = 1'b0;
     report_on = 1'b1;
     random_hold_percent = 0;
     random_hold_max = 1;
     error_count = 0;
+    excess_count = 0;
   end
 
   task automatic set_delays(input int unsigned min_delay, input int unsigned max_delay);
@@ -62,9 +76,9 @@ module glint_receiver_bfm #(
     withhold_on = on;
   endtask
 
-  // Random withholding on the simulation's seed, on top of withhold(): the
-  // receiver runs periods of 1..max_hold cycles, each one withholding with a
-  // chance of percent in 100. A percent of 0 ends it.
+  // Random withholding, on top of withhold(): the receiver runs periods of
+  // 1..max_hold cycles, each one withholding with a chance of percent in 100,
+  // so that credits come home late in bursts as from a busy consumer.
   task automatic withhold_random(input int unsigned percent, input int unsigned max_hold);
     if (percent > 100 || max_hold == 0) begin
       $fatal(1, "glint_receiver_bfm: random withholding %0d%% for up to %0d cycles", percent,
@@ -74,12 +88,36 @@ module glint_receiver_bfm #(
     random_hold_max = max_hold;
   endtask
 
-  task automatic extra_credit();
-    extra_pending = 1'b1;
+  // A bench seed must reproduce the delays and the withholding whatever the
+  // simulator's own seed and whatever other processes draw; without one they
+  // follow the simulator's seed.
+  task automatic set_seed(input int unsigned seed);
+    rng = new(seed ^ SEED_SALT);
   endtask
 
-  // A bench that sends a flit without a credit on purpose counts it through
-  // errors() instead of stopping on the $error.
+  function automatic int unsigned draw(input int unsigned lo, input int unsigned hi);
+    if (rng == null) rng = new($urandom);
+    return rng.range(lo, hi);
+  endfunction
+
+  task automatic extra_credit();
+    extra_pending  = 1'b1;
+    extra_excess_q = 1'b0;
+  endtask
+
+  // An extra pulse while a credit is still owed only brings the sender back
+  // to OUT_CREDITS; the owed one overruns later. A test of the partner's
+  // overflow check must know which pulse did.
+  function automatic bit extra_was_excess();
+    return extra_excess_q;
+  endfunction
+
+  function automatic int unsigned excess_credits();
+    return excess_count;
+  endfunction
+
+  // $error fails the run, yet a test that sends a flit without a credit on
+  // purpose must pass; errors() keeps counting while the message is off.
   task automatic report_errors(input bit on);
     report_on = on;
   endtask
@@ -89,8 +127,8 @@ module glint_receiver_bfm #(
     return error_count;
   endfunction
 
-  // Bench process: its temporaries and the extra-credit flag shared with
-  // extra_credit() update at once; out_credit_o comes from a nonblocking
+  // Bench process: its temporaries, its random stream and the flag shared
+  // with extra_credit() update at once; out_credit_o comes from a nonblocking
   // assignment, so it is a flop.
   /* verilator lint_off BLKSEQ */
   always @(posedge clk_i or negedge rst_ni) begin
@@ -118,18 +156,23 @@ module glint_receiver_bfm #(
             $error("glint_receiver_bfm: flit %02h arrived with no credit given", out_data_i);
         end else begin
           credits_next = credits_next - 1;
-          owed_due_q.push_back(cycle_q + longint'($urandom_range(delay_max, delay_min)));
+          owed_due_q.push_back(cycle_q + longint'(draw(delay_min, delay_max)));
         end
       end
-      // a credit not owed is allowed to overflow the sender: that is its point
-      if (credits_next > OUT_CREDITS) credits_next = OUT_CREDITS;
+      // A credit not owed is allowed to overflow the sender: that is its
+      // point. The pulse of this cycle is the one that overran.
+      if (credits_next > OUT_CREDITS) begin
+        excess_count <= excess_count + 1;
+        if (extra_pulse_q) extra_excess_q = 1'b1;
+        credits_next = OUT_CREDITS;
+      end
 
       if (random_hold_percent == 0) begin
         random_held_q <= 1'b0;
         hold_left_q   <= 0;
       end else if (hold_left_q == 0) begin
-        random_held_q <= $urandom_range(99, 0) < random_hold_percent;
-        hold_left_q   <= $urandom_range(random_hold_max, 1) - 1;
+        random_held_q <= draw(0, 99) < random_hold_percent;
+        hold_left_q   <= draw(1, random_hold_max) - 1;
       end else begin
         hold_left_q <= hold_left_q - 1;
       end

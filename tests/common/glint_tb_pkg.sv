@@ -1,7 +1,8 @@
 // Shared testbench library of glint-solver: the program emitter, the
-// instruction-set reference model and the random legal program generator.
-// The model is written from the specification's instruction table alone and
-// shares nothing with the RTL package.
+// instruction-set reference model, the random legal program generator and the
+// seeded random stream of the BFMs. The model is written from the
+// specification's instruction table alone and shares nothing with the RTL
+// package.
 package glint_tb_pkg;
 
   typedef enum int {
@@ -16,8 +17,8 @@ package glint_tb_pkg;
     bit [7:0]    opcode;
     int unsigned num_bytes;
     bit [7:0]    acc;
-    bit          c;
-    bit          z;
+    bit          carry;
+    bit          zero;
     bit          popped;
     bit [7:0]    pop_data;
     bit          pushed;
@@ -49,8 +50,45 @@ package glint_tb_pkg;
   localparam int TB_REL_MAX = 127;
   localparam int unsigned TB_BRANCH_BYTES = 2;
 
-  // The library's API puts its three classes in this one package file.
+  // The library's API puts its classes in this one package file.
   /* verilator lint_off DECLFILENAME */
+
+  // ---------------------------------------------------------------------------
+  // Private random stream (xorshift32) for a BFM or a bench process. Its state
+  // is an object of its owner, so a seed replays the stream in any simulator,
+  // whatever other processes draw and in whatever order they run.
+  // ---------------------------------------------------------------------------
+  class glint_rng;
+    localparam bit [31:0] SEED_MIX = 32'h9E37_79B9;
+
+    local bit [31:0] state;
+
+    function new(int unsigned seed);
+      bit [31:0] mixed;
+      // murmur3 finalizer: neighbouring seeds give unrelated streams
+      mixed = seed ^ SEED_MIX;
+      mixed = mixed ^ (mixed >> 16);
+      mixed = mixed * 32'h85EB_CA6B;
+      mixed = mixed ^ (mixed >> 13);
+      mixed = mixed * 32'hC2B2_AE35;
+      mixed = mixed ^ (mixed >> 16);
+      state = (mixed == 32'h0) ? SEED_MIX : mixed;
+    endfunction
+
+    function bit [31:0] next();
+      state = state ^ (state << 13);
+      state = state ^ (state >> 17);
+      state = state ^ (state << 5);
+      return state;
+    endfunction
+
+    // lo..hi inclusive, uniform enough for test stimulus
+    function int unsigned range(int unsigned lo, int unsigned hi);
+      if (hi < lo) $fatal(1, "glint_rng: range %0d..%0d", lo, hi);
+      if (hi - lo == 32'hFFFF_FFFF) return next();
+      return lo + int'(next() % (hi - lo + 1));
+    endfunction
+  endclass
 
   // ---------------------------------------------------------------------------
   // Program emitter: one method per mnemonic writes the table's encoding at
@@ -118,9 +156,9 @@ package glint_tb_pkg;
       num_two_byte++;
     endfunction
 
-    local function bit [7:0] reg_opcode(bit [7:0] base, int unsigned n);
-      if (n >= TB_NUM_REGS) $fatal(1, "glint_program: register R%0d does not exist", n);
-      return base + 8'(n);
+    local function bit [7:0] reg_opcode(bit [7:0] base, int unsigned reg_num);
+      if (reg_num >= TB_NUM_REGS) $fatal(1, "glint_program: register R%0d does not exist", reg_num);
+      return base + 8'(reg_num);
     endfunction
 
     function void mov_a_imm(bit [7:0] data);
@@ -131,28 +169,28 @@ package glint_tb_pkg;
       emit_two_byte(TB_OP_ADDC_A_IMM, data);
     endfunction
 
-    function void mov_rn_a(int unsigned n);
-      emit_one_byte(reg_opcode(TB_OP_MOV_RN_A, n));
+    function void mov_rn_a(int unsigned reg_num);
+      emit_one_byte(reg_opcode(TB_OP_MOV_RN_A, reg_num));
     endfunction
 
-    function void mov_a_rn(int unsigned n);
-      emit_one_byte(reg_opcode(TB_OP_MOV_A_RN, n));
+    function void mov_a_rn(int unsigned reg_num);
+      emit_one_byte(reg_opcode(TB_OP_MOV_A_RN, reg_num));
     endfunction
 
-    function void addc_a_rn(int unsigned n);
-      emit_one_byte(reg_opcode(TB_OP_ADDC_A_RN, n));
+    function void addc_a_rn(int unsigned reg_num);
+      emit_one_byte(reg_opcode(TB_OP_ADDC_A_RN, reg_num));
     endfunction
 
-    function void orl_a_rn(int unsigned n);
-      emit_one_byte(reg_opcode(TB_OP_ORL_A_RN, n));
+    function void orl_a_rn(int unsigned reg_num);
+      emit_one_byte(reg_opcode(TB_OP_ORL_A_RN, reg_num));
     endfunction
 
-    function void anl_a_rn(int unsigned n);
-      emit_one_byte(reg_opcode(TB_OP_ANL_A_RN, n));
+    function void anl_a_rn(int unsigned reg_num);
+      emit_one_byte(reg_opcode(TB_OP_ANL_A_RN, reg_num));
     endfunction
 
-    function void xrl_a_rn(int unsigned n);
-      emit_one_byte(reg_opcode(TB_OP_XRL_A_RN, n));
+    function void xrl_a_rn(int unsigned reg_num);
+      emit_one_byte(reg_opcode(TB_OP_XRL_A_RN, reg_num));
     endfunction
 
     function void swap_a();
@@ -388,8 +426,8 @@ package glint_tb_pkg;
       endcase
 
       info.acc = acc;
-      info.c = carry;
-      info.z = zero;
+      info.carry = carry;
+      info.zero = zero;
       pc = info.next_pc;
       return STEP_RETIRED;
     endfunction
@@ -410,9 +448,11 @@ package glint_tb_pkg;
       return zero;
     endfunction
 
-    function bit [7:0] get_r(int unsigned n);
-      if (n >= TB_CHANNEL_REG) $fatal(1, "glint_ref_model: R%0d is not a storage register", n);
-      return regs[n];
+    function bit [7:0] get_r(int unsigned reg_num);
+      if (reg_num >= TB_CHANNEL_REG) begin
+        $fatal(1, "glint_ref_model: R%0d is not a storage register", reg_num);
+      end
+      return regs[reg_num];
     endfunction
   endclass
 

@@ -1,8 +1,8 @@
 // tb_glint_gate: gate-level smoke bench of glint-solver. Runs a short channel
 // program on the synthesized or routed netlist (default parameters), started
-// from X, and checks that every control output is known from reset release on
-// and that the output flits leave in order with the values that the
-// instruction table gives, worked out by hand below.
+// from X, and checks that every control output is known from reset release
+// on, that pops and pushes stall and resume as specified, and that the output
+// flits leave in order with the values worked out by hand below.
 module tb_glint_gate;
   localparam int unsigned CLK_HALF = 10;  // 20 ns, the 50 MHz clock
   localparam int unsigned RESET_CYCLES = 4;
@@ -14,9 +14,14 @@ module tb_glint_gate;
   localparam int unsigned OUT_CREDITS = 4;
   localparam int unsigned FLIT_COUNT = 8;
   // Gaps on both channels, so that pops stall on an empty buffer and pushes
-  // stall with no credit in hand.
+  // stall with no credit in hand; the bench sees both happen.
   localparam int unsigned SEND_PERIOD = 3;
   localparam int unsigned CREDIT_PERIOD = 16;
+  // What can hold address_o: nothing, a pop on an empty buffer, a push with
+  // no output credit.
+  localparam int unsigned HOLD_NONE = 0;
+  localparam int unsigned HOLD_POP = 1;
+  localparam int unsigned HOLD_PUSH = 2;
   // An illegal opcode: the store fill and the value driven while psen_n_o is
   // high, so that a fetch off the program or a sample outside a fetch trips.
   localparam logic [7:0] TRAP = 8'hA5;
@@ -27,6 +32,9 @@ module tb_glint_gate;
   localparam logic [7:0] OP_MOV_R0_A = 8'hF8;
   localparam logic [7:0] OP_MOV_R7_A = 8'hFF;
   localparam logic [7:0] OP_MOV_A_R7 = 8'hEF;
+  localparam logic [7:0] OP_ADDC_A_R7 = 8'h3F;
+  localparam logic [7:0] OP_ORL_A_R7 = 8'h4F;
+  localparam logic [7:0] OP_ANL_A_R7 = 8'h5F;
   localparam logic [7:0] OP_ORL_A_R0 = 8'h48;
   localparam logic [7:0] OP_ANL_A_R0 = 8'h58;
   localparam logic [7:0] OP_XRL_A_R7 = 8'h6F;
@@ -48,9 +56,9 @@ module tb_glint_gate;
   logic               out_credit;
   logic               fail_safe;
 
-  logic        [ 7:0] store              [0:STORE_BYTES-1];
-  logic        [ 7:0] in_flits           [ 0:FLIT_COUNT-1];
-  logic        [ 7:0] expected_flits     [ 0:FLIT_COUNT-1];
+  logic        [ 7:0] store               [0:STORE_BYTES-1];
+  logic        [ 7:0] in_flits            [ 0:FLIT_COUNT-1];
+  logic        [ 7:0] expected_flits      [ 0:FLIT_COUNT-1];
   int unsigned        program_bytes;
   int unsigned        cycle_count;
   int unsigned        error_count;
@@ -61,6 +69,21 @@ module tb_glint_gate;
   int                 dut_credits;
   int unsigned        zero_credit_cycles;
   logic               out_credit_last;
+  // Stall observation: the previous cycle (running, address_o, why it could
+  // stall, whether the flit or credit that ends that stall came in it), and
+  // the stall run still open.
+  logic               running_last;
+  logic        [14:0] address_last;
+  int unsigned        hold_reason_last;
+  logic               arrival_last;
+  logic               stall_open;
+  int unsigned        stall_open_reason;
+  logic               stall_open_arrival;
+  logic        [14:0] stall_open_address;
+  int unsigned        pop_stall_cycles;
+  int unsigned        push_stall_cycles;
+  int unsigned        pop_stalls_resumed;
+  int unsigned        push_stalls_resumed;
   string              test_name;
   int unsigned        seed;
 
@@ -248,6 +271,78 @@ module tb_glint_gate;
     end
   end
 
+  function automatic logic pops_r7(input logic [7:0] opcode);
+    return opcode == OP_MOV_A_R7 || opcode == OP_ADDC_A_R7 || opcode == OP_ORL_A_R7 ||
+        opcode == OP_ANL_A_R7 || opcode == OP_XRL_A_R7;
+  endfunction
+
+  // Stalls, from the ports alone. While the core runs, address_o moves on
+  // every clock unless the pipeline is frozen on an R7 instruction, whose
+  // single byte lies just below the held address (the specification's stall
+  // diagrams); only a branch into its own rel byte would also hold it, and
+  // this program has none. So address_o equal in cycles c-1 and c means cycle c-1 was
+  // stalled, and then the byte below must pop on an empty buffer or push
+  // with no output credit, both counted from the channel wires: occupancy =
+  // IN_CREDITS - sender's credits - in_credit_o, credits in hand = the
+  // bench's count less a flit on out_valid_o, which was pushed the cycle
+  // before. A stall must end in the cycle after the flit or credit arrives.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_last        <= 1'b0;
+      address_last        <= 15'h0000;
+      hold_reason_last    <= HOLD_NONE;
+      arrival_last        <= 1'b0;
+      stall_open          <= 1'b0;
+      stall_open_reason   <= HOLD_NONE;
+      stall_open_arrival  <= 1'b0;
+      stall_open_address  <= 15'h0000;
+      pop_stall_cycles    <= 0;
+      push_stall_cycles   <= 0;
+      pop_stalls_resumed  <= 0;
+      push_stalls_resumed <= 0;
+    end else begin : observe_stalls
+      logic       running_now;
+      logic [7:0] below;
+      int         occupancy;
+      int         credits_in_hand;
+      running_now = psen_n === 1'b0 && fail_safe === 1'b0;
+      below = store[address[7:0]-8'd1];
+      occupancy = int'(IN_CREDITS) - int'(sender_credits) - (in_credit === 1'b1 ? 1 : 0);
+      credits_in_hand = dut_credits - (out_valid === 1'b1 ? 1 : 0);
+      if (running_last && running_now && address === address_last) begin
+        if (hold_reason_last == HOLD_NONE)
+          fail($sformatf("address_o held at %h with no R7 stall to explain it", address_last));
+        if (hold_reason_last == HOLD_POP) pop_stall_cycles <= pop_stall_cycles + 1;
+        if (hold_reason_last == HOLD_PUSH) push_stall_cycles <= push_stall_cycles + 1;
+        stall_open         <= 1'b1;
+        stall_open_reason  <= hold_reason_last;
+        stall_open_arrival <= arrival_last;
+        stall_open_address <= address_last;
+      end else if (stall_open) begin
+        if (!stall_open_arrival)
+          fail($sformatf(
+               "stall at address_o %h ended, but its flit or credit did not arrive in its last cycle",
+               stall_open_address
+               ));
+        else if (stall_open_reason == HOLD_POP) pop_stalls_resumed <= pop_stalls_resumed + 1;
+        else push_stalls_resumed <= push_stalls_resumed + 1;
+        stall_open <= 1'b0;
+      end
+      running_last <= running_now;
+      address_last <= address;
+      if (pops_r7(below) && occupancy == 0) begin
+        hold_reason_last <= HOLD_POP;
+        arrival_last     <= in_valid;
+      end else if (below == OP_MOV_R7_A && credits_in_hand == 0) begin
+        hold_reason_last <= HOLD_PUSH;
+        arrival_last     <= out_credit;
+      end else begin
+        hold_reason_last <= HOLD_NONE;
+        arrival_last     <= 1'b0;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (cycle_count > BENCH_TIMEOUT) begin
       $display("TEST FAILED");
@@ -278,6 +373,11 @@ module tb_glint_gate;
     repeat (QUIET_CYCLES) @(posedge clk);
     if (sent_count != FLIT_COUNT) fail($sformatf("%0d flits sent", sent_count));
     $display("cycles with no output credit in the DUT: %0d", zero_credit_cycles);
+    $display(
+        "stalls seen on the ports: %0d pop cycles, %0d pops resumed; %0d push cycles, %0d pushes resumed",
+        pop_stall_cycles, pop_stalls_resumed, push_stall_cycles, push_stalls_resumed);
+    if (pop_stalls_resumed == 0) fail("no pop stalled on an empty buffer and resumed");
+    if (push_stalls_resumed == 0) fail("no push stalled with no output credit and resumed");
     if (sender_credits != IN_CREDITS)
       fail($sformatf("sender holds %0d credits at the end, not %0d", sender_credits, IN_CREDITS));
     if (error_count == 0) begin

@@ -2,6 +2,7 @@
 // encodings and labels, the reference model on programs worked by hand from
 // the specification, the generator's guarantees over many seeds, the code
 // store, and both channel BFMs back to back through a credit-honouring loop.
+// All randomness, the bench's and the BFMs', follows +SEED alone.
 module tb_glint_tb_lib #(
     parameter int unsigned IN_CREDITS  = 4,
     parameter int unsigned OUT_CREDITS = 4
@@ -23,6 +24,8 @@ module tb_glint_tb_lib #(
   localparam int unsigned DRAIN_FOREVER = 32'hFFFF_FFFF;
   localparam int unsigned CYCLES_PER_FLIT_LIMIT = 60;
   localparam int unsigned RANDOM_HOLD_FLITS = 300;
+  localparam int unsigned GARBAGE_REPLAY_CYCLES = 32;
+  localparam int unsigned REPLAY_FLITS = 120;
 
   // instruction kinds, in the order of the specification's table
   localparam int unsigned K_MOV_A_IMM = 0;
@@ -127,6 +130,9 @@ module tb_glint_tb_lib #(
   bit loop_extra_in_credit;
   bit loop_force_out_flit;
   localparam bit [7:0] FORCED_FLIT = 8'hEE;
+  // The stand-in's drain decisions come from a stream of its own on +SEED.
+  localparam bit [31:0] LOOP_SEED_SALT = 32'h100B_E004;
+  glint_rng loop_rng;
 
   assign in_credit = loop_in_credit_q;
   assign out_valid = loop_out_valid_q;
@@ -155,7 +161,7 @@ module tb_glint_tb_lib #(
       end
       // pop before push: a flit is forwarded at the earliest one cycle after it came
       forward = !loop_force_out_flit && loop_fifo.size() != 0 && drain_budget != 0 &&
-          out_credits_now != 0 && $urandom_range(99, 0) < drain_percent;
+          out_credits_now != 0 && loop_rng.range(0, 99) < drain_percent;
       if (forward) begin
         loop_out_data_q <= loop_fifo.pop_front();
         out_credits_now--;
@@ -190,6 +196,7 @@ module tb_glint_tb_lib #(
   int unsigned reset_value_errors;
   int unsigned expected_sender_errors;
   int unsigned expected_receiver_errors;
+  int unsigned expected_receiver_excess;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -481,10 +488,10 @@ module tb_glint_tb_lib #(
           "model %s: next PC %02h, got %02h / %02h", what, next_pc, info.next_pc, model.get_pc()));
     check(info.acc == acc && model.get_acc() == acc, $sformatf(
           "model %s: ACC %02h, got %02h / %02h", what, acc, info.acc, model.get_acc()));
-    check(info.c == carry && model.get_c() == carry, $sformatf(
-          "model %s: C %0d, got %0d / %0d", what, carry, info.c, model.get_c()));
-    check(info.z == zero && model.get_z() == zero, $sformatf(
-          "model %s: Z %0d, got %0d / %0d", what, zero, info.z, model.get_z()));
+    check(info.carry == carry && model.get_c() == carry, $sformatf(
+          "model %s: C %0d, got %0d / %0d", what, carry, info.carry, model.get_c()));
+    check(info.zero == zero && model.get_z() == zero, $sformatf(
+          "model %s: Z %0d, got %0d / %0d", what, zero, info.zero, model.get_z()));
     return info;
   endfunction
 
@@ -856,12 +863,12 @@ module tb_glint_tb_lib #(
     check(info.num_bytes == spec_bytes(opcode) && info.next_pc == 8'(8'h10 + spec_bytes(opcode)),
           $sformatf(
           "model: opcode %02h takes %0d bytes to %02h", opcode, info.num_bytes, info.next_pc));
-    check(info.acc == acc && info.c == carry && info.z == (acc == 8'h00), $sformatf(
+    check(info.acc == acc && info.carry == carry && info.zero == (acc == 8'h00), $sformatf(
           "model: opcode %02h gives ACC %02h C %0d Z %0d, expected %02h %0d %0d",
           opcode,
           info.acc,
-          info.c,
-          info.z,
+          info.carry,
+          info.zero,
           acc,
           carry,
           acc == 8'h00
@@ -1201,8 +1208,24 @@ module tb_glint_tb_lib #(
   // ---------------------------------------------------------------------------
   // Code store
   // ---------------------------------------------------------------------------
+  // Garbage bytes of the cycles after set_seed(), of which the model draws
+  // the first at its next clock edge.
+  task automatic record_garbage(int unsigned garbage_seed, output bit [7:0] garbage[$]);
+    garbage.delete();
+    @(negedge clk);
+    code_store.set_seed(garbage_seed);
+    for (int i = 0; i < int'(GARBAGE_REPLAY_CYCLES); i++) begin
+      @(negedge clk);
+      #1;
+      garbage.push_back(cs_code);
+    end
+  endtask
+
   task automatic test_code_store();
     bit [7:0] image[256];
+    bit [7:0] garbage_first[$];
+    bit [7:0] garbage_again[$];
+    bit [7:0] garbage_other[$];
     bit [7:0] previous;
     int unsigned addr;
     int unsigned changes;
@@ -1251,6 +1274,13 @@ module tb_glint_tb_lib #(
           ));
     check(image_hits <= 8, $sformatf(
           "code store: garbage matched the image in %0d of 64 cycles", image_hits));
+
+    // the garbage replays under its seed and differs under another
+    record_garbage(seed, garbage_first);
+    record_garbage(seed, garbage_again);
+    record_garbage(seed + 1, garbage_other);
+    check(garbage_first == garbage_again, "code store: the same seed replays the same garbage");
+    check(garbage_first != garbage_other, "code store: another seed gives other garbage");
 
     foreach (image[i]) image[i] = ~image[i];
     code_store.load(image);
@@ -1520,12 +1550,17 @@ module tb_glint_tb_lib #(
     check(loop_out_overflows == 0, "withhold: no credit overflow");
   endtask
 
+  // The receiver's own verdict on each pulse is checked against the
+  // stand-in's credit count, which overflows exactly when the pulse did.
   task automatic test_extra_credit();
     longint unsigned call_cycle;
+    int unsigned excess_before;
     channel_reset();
     wait_cycles(5);
     call_cycle = cycle;
+    excess_before = receiver.excess_credits();
     receiver.extra_credit();
+    check(!receiver.extra_was_excess(), "extra credit: no verdict before the pulse");
     wait_cycles(10);
     check(out_credit_cycle.size() == 1 && loop_out_overflows == 1, $sformatf(
           "extra credit: %0d pulses, %0d overflows with all credits home",
@@ -1536,9 +1571,16 @@ module tb_glint_tb_lib #(
       check(out_credit_cycle[0] == call_cycle + 1, $sformatf(
             "extra credit: pulse in cycle %0d, called in %0d", out_credit_cycle[0], call_cycle));
     end
+    check(receiver.extra_was_excess() && receiver.excess_credits() - excess_before == 1, $sformatf(
+          "extra credit with all credits home: excess %0d, %0d excess pulses counted",
+          receiver.extra_was_excess(),
+          receiver.excess_credits() - excess_before
+          ));
+    expected_receiver_excess++;
 
     // an extra credit while one is owed: the owed one then overflows
     channel_reset();
+    excess_before = receiver.excess_credits();
     receiver.withhold(1'b1);
     sender.send(8'h77);
     wait_received(1, "extra credit while owed");
@@ -1547,6 +1589,11 @@ module tb_glint_tb_lib #(
     wait_cycles(5);
     check(out_credit_cycle.size() == 1 && loop_out_overflows == 0,
           "extra credit: accepted while a credit is owed");
+    check(!receiver.extra_was_excess() && receiver.excess_credits() == excess_before, $sformatf(
+          "extra credit while owed: excess %0d, %0d excess pulses counted, expected none",
+          receiver.extra_was_excess(),
+          receiver.excess_credits() - excess_before
+          ));
     receiver.withhold(1'b0);
     wait_cycles(5);
     check(out_credit_cycle.size() == 2 && loop_out_overflows == 1, $sformatf(
@@ -1554,10 +1601,48 @@ module tb_glint_tb_lib #(
           out_credit_cycle.size(),
           loop_out_overflows
           ));
+    check(!receiver.extra_was_excess() && receiver.excess_credits() - excess_before == 1, $sformatf(
+          "extra credit while owed: the owed pulse is the excess one (extra %0d, %0d counted)",
+          receiver.extra_was_excess(),
+          receiver.excess_credits() - excess_before
+          ));
+    expected_receiver_excess++;
+
+    // All credits home and the extra pulse in the cycle of a flit: that flit
+    // spent a credit the cycle before, so the pulse only refills it and the
+    // flit's own credit, one cycle later, is the excess one.
+    channel_reset();
+    excess_before = receiver.excess_credits();
+    wait_cycles(3);
+    sender.send(8'h99);
+    for (int i = 0; i < 10 && in_valid !== 1'b1; i++) @(negedge clk);
+    // the stand-in forwards in the cycle after next, the pulse comes then
+    wait_cycles(1);
+    receiver.extra_credit();
+    wait_cycles(6);
+    check(
+        out_flit_cycle.size() == 1 && out_credit_cycle.size() == 2 &&
+              out_credit_cycle[0] == out_flit_cycle[0],
+        $sformatf(
+        "extra credit with a flit: %0d flits, %0d pulses, the first in the flit's cycle",
+        out_flit_cycle.size(),
+        out_credit_cycle.size()
+        ));
+    check(
+        !receiver.extra_was_excess() && receiver.excess_credits() - excess_before == 1 &&
+              loop_out_overflows == 1,
+        $sformatf(
+        "extra credit with a flit: excess %0d, %0d excess pulses, %0d overflows, expected 0 1 1",
+        receiver.extra_was_excess(),
+        receiver.excess_credits() - excess_before,
+        loop_out_overflows
+        ));
+    expected_receiver_excess++;
   endtask
 
   task automatic test_violation();
     int unsigned violations_before;
+    int unsigned missed_before;
     channel_reset();
     violations_before = sender.violations_sent;
     drain_budget = 0;
@@ -1566,8 +1651,10 @@ module tb_glint_tb_lib #(
     check(in_flit_cycle.size() == IN_CREDITS && loop_in_overflows == 0,
           "violation: credits used up first");
     sender.violate_next();
+    check(!sender.violation_done(), "violation: not done before the flit leaves");
     sender.send(8'hAA);
     wait_cycles(5);
+    check(sender.violation_done(), "violation: done once the flit left with no credit");
     check(
         in_flit_cycle.size() == IN_CREDITS + 1 && loop_in_overflows == 1 &&
               sender.violations_sent - violations_before == 1,
@@ -1581,14 +1668,22 @@ module tb_glint_tb_lib #(
     wait_cycles(10);
     check(sender.queued() == 1 && loop_in_overflows == 1, "violation: only one flit violates");
 
-    // with a credit in hand the marked flit is an ordinary one
+    // with a credit in hand the marked flit is an ordinary one, and the
+    // sender says so
     channel_reset();
     violations_before = sender.violations_sent;
+    missed_before = sender.violations_missed;
+    $display("violation: the sender's warning on a legal marked flit follows on purpose");
     sender.violate_next();
     sender.send(8'hCC);
     wait_received(1, "violation with credit");
     check(sender.violations_sent == violations_before && loop_in_overflows == 0,
           "violation: a marked flit with a credit is not a violation");
+    check(!sender.violation_done() && sender.violations_missed - missed_before == 1, $sformatf(
+          "violation: a legal marked flit gives done %0d and %0d missed, expected 0 and 1",
+          sender.violation_done(),
+          sender.violations_missed - missed_before
+          ));
   endtask
 
   task automatic test_reset_mid_stream();
@@ -1693,6 +1788,57 @@ module tb_glint_tb_lib #(
     wait_credits(OUT_CREDITS + 3, "random withholding ended");
   endtask
 
+  // One run of random gaps, delays and withholding on a seed given to both
+  // BFMs, as cycles since the release of reset. The stand-in drains at once,
+  // so only the BFMs' streams shape it.
+  task automatic record_replay(int unsigned replay_seed, output longint unsigned flit_times[$],
+                               output longint unsigned credit_times[$]);
+    longint unsigned start;
+    sender.set_seed(replay_seed);
+    receiver.set_seed(replay_seed);
+    channel_reset();
+    start = cycle;
+    sender.set_gaps(0, 5);
+    receiver.set_delays(1, 6);
+    receiver.withhold_random(30, 10);
+    for (int i = 0; i < int'(REPLAY_FLITS); i++) sender.send(8'(i));
+    wait_received(REPLAY_FLITS, "replay");
+    receiver.withhold_random(0, 1);
+    wait_credits(REPLAY_FLITS, "replay");
+    flit_times.delete();
+    credit_times.delete();
+    foreach (in_flit_cycle[i]) flit_times.push_back(in_flit_cycle[i] - start);
+    foreach (out_credit_cycle[i]) credit_times.push_back(out_credit_cycle[i] - start);
+  endtask
+
+  // A seed handed to the BFMs replays their run to the cycle, whatever the
+  // other processes drew in between; another seed gives another run.
+  task automatic test_replay();
+    longint unsigned flits_first  [$];
+    longint unsigned credits_first[$];
+    longint unsigned flits_again  [$];
+    longint unsigned credits_again[$];
+    longint unsigned flits_other  [$];
+    longint unsigned credits_other[$];
+    record_replay(seed, flits_first, credits_first);
+    // draws of this process must not shift the BFMs' streams
+    repeat (17) void'($urandom);
+    record_replay(seed, flits_again, credits_again);
+    record_replay(seed + 1, flits_other, credits_other);
+    check(flits_first == flits_again && credits_first == credits_again,
+          "replay: the same seed gives the same flit and credit cycles");
+    check(flits_first != flits_other || credits_first != credits_other,
+          "replay: another seed gives other flit and credit cycles");
+    check(loop_in_overflows == 0 && loop_out_overflows == 0, "replay: no credit violation");
+    if (flits_first.size() == REPLAY_FLITS && credits_first.size() == REPLAY_FLITS) begin
+      $display("channels: replay of seed %0d: last flit in cycle %0d, last credit in cycle %0d",
+               seed, flits_first[REPLAY_FLITS-1], credits_first[REPLAY_FLITS-1]);
+    end
+    // the rest of the run goes on with the bench seed's streams
+    sender.set_seed(seed);
+    receiver.set_seed(seed);
+  endtask
+
   // The BFMs' own checks of the partner: an input credit beyond IN_CREDITS,
   // and an output flit with no credit given. Each is counted, not spent.
   task automatic test_partner_errors();
@@ -1752,11 +1898,21 @@ module tb_glint_tb_lib #(
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
+    // Every stream of the run from +SEED, none from the simulator's seed:
+    // this process and the ones it forks, the stand-in and each BFM.
+    process::self().srandom(seed);
+    sender.set_seed(seed);
+    receiver.set_seed(seed);
+    code_store.set_seed(seed);
+    loop_rng = new(seed ^ LOOP_SEED_SALT);
     failures = 0;
     cycle = 0;
     reset_value_errors = 0;
     expected_sender_errors = 0;
     expected_receiver_errors = 0;
+    expected_receiver_excess = 0;
     loop_extra_in_credit = 1'b0;
     loop_force_out_flit = 1'b0;
     loop_in_overflows = 0;
@@ -1771,8 +1927,6 @@ module tb_glint_tb_lib #(
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
 
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
     $display("tb_glint_tb_lib: TEST=%s SEED=%0d IN_CREDITS=%0d OUT_CREDITS=%0d", test_name, seed,
              IN_CREDITS, OUT_CREDITS);
 
@@ -1795,10 +1949,16 @@ module tb_glint_tb_lib #(
       test_violation();
       test_reset_mid_stream();
       test_random_withhold();
+      test_replay();
       test_partner_errors();
       check(reset_value_errors == 0, $sformatf(
             "channels: BFM outputs not at reset values in %0d reset cycles", reset_value_errors));
       check(loop_fifo_overruns == 0, "channels: loop buffer never overran");
+      check(receiver.excess_credits() == expected_receiver_excess, $sformatf(
+            "channels: %0d credits beyond the flits received, %0d provoked",
+            receiver.excess_credits(),
+            expected_receiver_excess
+            ));
       check(
           sender.errors() == expected_sender_errors &&
                 receiver.errors() == expected_receiver_errors,
