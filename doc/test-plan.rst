@@ -38,11 +38,13 @@ code-store model            asynchronous 256-byte array read at
 sender BFM                  holds IN_CREDITS credits, spends one per flit
                             from the cycle after each credit pulse, random
                             gaps on the run's seed; a mode that sends one
-                            flit without a credit
+                            flit without a credit, with ``violation_done()``
+                            telling whether it really left without one
 receiver BFM                takes every flit, returns its credit after a
                             random delay (withholding credits at random on
                             the run's seed); a mode that returns one credit
-                            too many
+                            too many, with ``extra_was_excess()`` telling
+                            whether that pulse really was one too many
 retire monitor              bound into glint_solver on the observation nets
                             of the specification; steps the model on every
                             retire and compares PC, ACC, C and Z; keeps a
@@ -269,7 +271,10 @@ the specification (``model``, including all 201 illegal opcodes), the
 generator's guarantees over many seeds (``generator``), the code store
 (``code_store``) and both channel BFMs back to back through a
 credit-honoring loop (``channels``: credit timing, gaps, delays,
-withholding, extra credit, violation, reset mid-stream). The lists run
+withholding, extra credit, violation, reset mid-stream) and a replay check
+that the same ``+SEED`` gives the same flit and credit cycles whatever
+Verilator's own seed (part of ``channels``). Each BFM and the code store draw from
+their own ``glint_rng`` stream, seeded by ``set_seed()``. The lists run
 ``+TEST=all``, which runs ``emitter``, ``model``, ``generator``,
 ``code_store`` and ``channels``, at IN_CREDITS 4 with OUT_CREDITS 4, and at
 IN_CREDITS 3 with OUT_CREDITS 1.
@@ -371,7 +376,10 @@ and the receiver returns credits every sixteenth, so pops stall on an empty
 buffer and pushes stall with no credit in hand. The bench checks that every
 control output (``psen_n_o``, ``address_o``, ``in_credit_o``,
 ``out_valid_o``, ``out_data_o``, ``fail_safe_o``) is known from reset release
-on and at its reset value in cycle 0, that no fetch leaves the 256-byte
+on and at its reset value in cycle 0, that both stall kinds happen (seen on the
+ports: ``address_o`` held on a pop with the input buffer empty, or on
+MOV R7,A with no credit in hand) and each resumes in the cycle after its
+flit or credit, that no fetch leaves the 256-byte
 store, that no flit is sent without a credit, that the flits arrive in order
 with the expected values, that the sender holds its IN_CREDITS credits again
 at the end, and that ``fail_safe_o`` stays low. It has no internal names, so it runs on a
