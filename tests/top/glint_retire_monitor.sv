@@ -50,8 +50,12 @@ module glint_retire_monitor
   bit                pop_prev_q;
   bit                trip_pred_q;
   trip_cause_e       trip_pred_cause_q;
+  // The bench's own fail-safe prediction, and the cause it recorded at the
+  // predicted trip; fail_safe_o as the DUT drove it in the previous cycle,
+  // only to measure the cycle in which it rose.
   bit                fail_safe_q;
   trip_cause_e       trip_cause_rec_q;
+  bit                dut_fail_safe_q;
   int unsigned       wdog_count_q;
 
   // One-cycle event flags for the cover points (set for the cycle after the
@@ -60,6 +64,8 @@ module glint_retire_monitor
   bit                ev_rel_wrap_negative;
   bit                ev_pop_stall_in_credit;
   bit                ev_pop_stall_out_credit;
+  bit                ev_pop_stall_both_credits;
+  bit                ev_pop_stall;
   bit                ev_push_stall;
   bit                ev_simultaneous_write_pop;
   bit                ev_buffer_full;
@@ -83,6 +89,7 @@ module glint_retire_monitor
     trip_pred_cause_q = TRIP_NONE;
     fail_safe_q       = 1'b0;
     trip_cause_rec_q  = TRIP_NONE;
+    dut_fail_safe_q   = 1'b0;
     wdog_count_q      = 0;
     cur_cycle         = 0;
     sender_credits    = IN_CREDITS;
@@ -130,7 +137,7 @@ module glint_retire_monitor
     bit [7:0] pc, opcode, pre_acc, source;
     bit pre_c, legal, pops, pushes, halted, opcode_phase;
     int unsigned nbytes;
-    bit exp_fail_safe, exp_stall, exp_retire, branch_taken;
+    bit exp_fail_safe, exp_stall, exp_retire, exp_flit, branch_taken;
     bit [7:0] exp_address;
     bit trip_ill, trip_in, trip_out, trip_wd, trip;
     trip_cause_e cause;
@@ -188,9 +195,15 @@ module glint_retire_monitor
           "in_credit_o %b, expected %b (pop in the previous cycle)", in_credit_i, pop_prev_q));
     end
 
-    // fail_safe_o rises in the cycle after a trip and stays until reset.
+    // fail_safe_o rises in the cycle after a predicted trip and stays until
+    // reset. Every expectation below follows the prediction, never the DUT's
+    // fail_safe_o or trip_cause, so a rise the bench did not predict is an
+    // error of its own.
     exp_fail_safe = fail_safe_q || trip_pred_q;
-    if (fail_safe_i !== exp_fail_safe) begin
+    if (fail_safe_i === 1'b1 && !exp_fail_safe) begin
+      report_error($sformatf(
+                   "fail_safe_o high with no trip predicted (trip_cause %s)", trip_cause_i.name()));
+    end else if (fail_safe_i !== exp_fail_safe) begin
       report_error($sformatf(
                    "fail_safe_o %b, expected %b%s",
                    fail_safe_i,
@@ -200,28 +213,41 @@ module glint_retire_monitor
                    ) : ""
                    ));
     end
-    if (fail_safe_i && !fail_safe_q) begin
-      trip_seen = 1'b1;
+    // The measured trip cycle, for the tests to compare with their own
+    // expectation: the cycle before fail_safe_o rose.
+    if (fail_safe_i === 1'b1 && !dut_fail_safe_q) begin
+      trip_seen  = 1'b1;
       trip_cycle = cycle - 1;
-      trip_cause_rec_q = trip_pred_q ? trip_pred_cause_q : trip_cause_i;
     end
-    if (fail_safe_i && trip_cause_i !== trip_cause_rec_q) begin
+    if (trip_pred_q) begin
+      trip_cause_rec_q = trip_pred_cause_q;
+    end
+    if (exp_fail_safe && trip_cause_i !== trip_cause_rec_q) begin
       report_error($sformatf(
                    "trip_cause %s, expected %s", trip_cause_i.name(), trip_cause_rec_q.name()));
     end
-    if (!fail_safe_i && trip_cause_i !== TRIP_NONE) begin
-      report_error($sformatf("trip_cause %s before any trip", trip_cause_i.name()));
+    if (!exp_fail_safe && trip_cause_i !== TRIP_NONE) begin
+      report_error($sformatf("trip_cause %s before any predicted trip", trip_cause_i.name()));
     end
     // psen_n_o is high in cycle 0 and while halted, low otherwise.
-    if (psen_n_i !== (cycle == 0 || fail_safe_i)) begin
-      report_error($sformatf("psen_n_o %b, fail_safe_o %b", psen_n_i, fail_safe_i));
+    if (psen_n_i !== (cycle == 0 || exp_fail_safe)) begin
+      report_error($sformatf(
+                   "psen_n_o %b, expected %b (fail_safe_o predicted %b)",
+                   psen_n_i,
+                   cycle == 0 || exp_fail_safe,
+                   exp_fail_safe
+                   ));
     end
     if (cycle <= FETCH_START_CYCLE && address_i !== '0) begin
       report_error($sformatf("address_o %h before the first fetch advanced", address_i));
     end
 
-    // This cycle's trip conditions, from the bench's own counts.
-    halted = (fail_safe_i === 1'b1);
+    // This cycle's trip conditions, from the bench's own counts; the core is
+    // halted in every cycle the prediction has it in the fail-safe state.
+    halted = exp_fail_safe;
+    // The output flit of this cycle as the model predicts it (out_valid_o is
+    // checked against it above).
+    exp_flit = push_prev_q;
     pc = ref_model.get_pc();
     opcode = code_image[pc];
     legal = op_legal(opcode);
@@ -304,6 +330,7 @@ module glint_retire_monitor
           report_error($sformatf("retire_pc %h, model PC %h", retire_pc_i, info.pc));
         end
         num_retired++;
+        if (info.popped) num_popped++;
         retire_count_at[info.pc]++;
         pushed_now = info.pushed;
         popped_now = info.popped;
@@ -343,10 +370,11 @@ module glint_retire_monitor
       end
     end
 
-    // X stage for the next cycle.
+    // X stage for the next cycle, from the predicted retire (the DUT's strobe
+    // is checked against it above).
     if (halted || trip) begin
       x_valid_q = 1'b0;
-    end else if (retire_i === 1'b1) begin
+    end else if (exp_retire) begin
       x_operand_q = 1'b0;
     end else if (opcode_phase && legal && !exp_stall && nbytes == 2) begin
       x_operand_q = 1'b1;
@@ -362,9 +390,15 @@ module glint_retire_monitor
       sender_credits--;
       accepted = 1'b1;
     end
-    if (in_credit_i === 1'b1) begin
+    // The sender's count grows by the predicted in_credit_o pulse (the wire
+    // is checked against it above); a pulse on the wire beyond IN_CREDITS is
+    // an error of its own.
+    if (in_credit_i === 1'b1 && sender_credits >= IN_CREDITS) begin
+      report_error("in_credit_o beyond IN_CREDITS");
+    end
+    if (pop_prev_q) begin
       if (sender_credits >= IN_CREDITS) begin
-        report_error("in_credit_o beyond IN_CREDITS");
+        report_error("model pop credit beyond IN_CREDITS");
       end else begin
         sender_credits++;
       end
@@ -374,7 +408,7 @@ module glint_retire_monitor
       out_credits++;
     end
     if (!halted) begin
-      wdog_count_q = (out_valid_i === 1'b1) ? 0 : wdog_count_q + 1;
+      wdog_count_q = exp_flit ? 0 : wdog_count_q + 1;
     end
 
     // Cover events of this cycle.
@@ -385,6 +419,8 @@ module glint_retire_monitor
     ev_not_taken_jz <= e_not_jz;
     ev_pop_stall_in_credit <= exp_stall && pops && in_credit_i;
     ev_pop_stall_out_credit <= exp_stall && pops && out_credit_i;
+    ev_pop_stall_both_credits <= exp_stall && pops && in_credit_i && out_credit_i;
+    ev_pop_stall <= exp_stall && pops;
     ev_push_stall <= exp_stall && pushes;
     ev_simultaneous_write_pop <= accepted && popped_now;
     ev_buffer_full <= inputs_pending == IN_CREDITS;
@@ -394,7 +430,7 @@ module glint_retire_monitor
     ev_trip_out_credit_overflow <= trip && cause == TRIP_OUT_CREDIT_OVERFLOW;
     ev_trip_watchdog <= trip && cause == TRIP_WATCHDOG;
     // A flit in the last cycle the watchdog permits.
-    ev_wdog_last_cycle <= !halted && out_valid_i && wdog_now == WDOG_CYCLES - 1;
+    ev_wdog_last_cycle <= !halted && exp_flit && wdog_now == WDOG_CYCLES - 1;
     if (e_addc) count_event("cp_addc_ff_01_carry");
     if (e_rel_wrap) count_event("cp_rel_wrap_negative");
     if (e_sjmp) count_event("cp_taken_sjmp");
@@ -402,12 +438,13 @@ module glint_retire_monitor
     if (e_not_jz) count_event("cp_not_taken_jz");
     if (exp_stall && pops && in_credit_i) count_event("cp_pop_stall_in_credit");
     if (exp_stall && pops && out_credit_i) count_event("cp_pop_stall_out_credit");
-    if (exp_stall && pops && in_credit_i && out_credit_i) count_event("pop_stall_both_credits");
+    if (exp_stall && pops && in_credit_i && out_credit_i) count_event("cp_pop_stall_both_credits");
+    if (exp_stall && pops) count_event("cp_pop_stall");
     if (exp_stall && pushes) count_event("cp_push_stall");
     if (accepted && popped_now) count_event("cp_simultaneous_write_pop");
     if (inputs_pending == IN_CREDITS) count_event("cp_buffer_full");
     if (out_credits == 0) count_event("cp_credits_exhausted");
-    if (!halted && out_valid_i && wdog_now == WDOG_CYCLES - 1) count_event("cp_wdog_last_cycle");
+    if (!halted && exp_flit && wdog_now == WDOG_CYCLES - 1) count_event("cp_wdog_last_cycle");
     if (trip) begin
       case (cause)
         TRIP_ILLEGAL_OPCODE: count_event("cp_trip_illegal_opcode");
@@ -419,7 +456,8 @@ module glint_retire_monitor
 
     trip_pred_q = trip;
     trip_pred_cause_q = cause;
-    fail_safe_q = halted;
+    fail_safe_q = exp_fail_safe;
+    dut_fail_safe_q = (fail_safe_i === 1'b1);
     push_prev_q = pushed_now;
     push_data_prev_q = push_data_now;
     pop_prev_q = popped_now;
@@ -465,6 +503,10 @@ module glint_retire_monitor
   cover property (@(posedge clk_i) ev_pop_stall_in_credit);
   cp_pop_stall_out_credit :
   cover property (@(posedge clk_i) ev_pop_stall_out_credit);
+  cp_pop_stall_both_credits :
+  cover property (@(posedge clk_i) ev_pop_stall_both_credits);
+  cp_pop_stall :
+  cover property (@(posedge clk_i) ev_pop_stall);
   cp_push_stall :
   cover property (@(posedge clk_i) ev_push_stall);
   cp_simultaneous_write_pop :

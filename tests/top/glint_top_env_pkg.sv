@@ -60,6 +60,7 @@ package glint_top_env_pkg;
   int unsigned stall_total;  // stall cycles since reset
   int unsigned num_retired;  // since the start of the test
   int unsigned num_pushed;  // model pushes since the start of the test
+  int unsigned num_popped;  // model pops since the start of the test
   // Model pushes whose flits a reset cut off (the push retired, rst_ni fell
   // before the flit's cycle ended), since the start of the test.
   int unsigned pushes_cut_by_reset;

@@ -45,6 +45,10 @@ module tb_glint_solver
   localparam int unsigned TWO_BYTE_CLOCKS = 2;
   localparam int unsigned TAKEN_REQUIREMENT = 3;
   localparam int unsigned BRANCH_DESIGN_POINT = 2;
+  // The cycle watchdog's limit from time 0 until a test sets its own: it
+  // bounds the first reset and a test that never sets one, which also fails
+  // when it ends.
+  localparam int unsigned DEFAULT_CYCLE_LIMIT = 100000;
 
   // ---------------------------------------------------------------------------
   // Clock, reset, DUT and its partners
@@ -221,6 +225,16 @@ module tb_glint_solver
   cp_reset_mid_stall :
   cover property (@(posedge clk) $changed(reset_mid_stall_count));
 
+  // What was in flight when a test's reset landed, counted by the reset task
+  // just before it drives rst_ni low: X stalled on R7 (the core running), an
+  // input flit buffered, on in_valid_i or its credit pulse on in_credit_o,
+  // and an output flit not yet out or its credit still owed by the receiver.
+  int unsigned resets_landed;
+  int unsigned resets_in_flight;
+  int unsigned resets_with_stall;
+  int unsigned resets_with_input;
+  int unsigned resets_with_output_owed;
+
   // ---------------------------------------------------------------------------
   // Bench processes: input feed, credit withholding, cycle watchdog
   // ---------------------------------------------------------------------------
@@ -242,7 +256,8 @@ module tb_glint_solver
   int unsigned       chaos_max_hold;
 
   int unsigned       total_cycles;
-  int unsigned       cycle_limit;
+  int unsigned       cycle_limit = DEFAULT_CYCLE_LIMIT;
+  bit                cycle_limit_set = 1'b0;
   int unsigned       seed;
   string             test_name;
   bit                test_started;
@@ -296,8 +311,13 @@ module tb_glint_solver
     forever begin
       @(posedge clk);
       total_cycles++;
-      if (cycle_limit != 0 && total_cycles > cycle_limit) begin
-        report_error($sformatf("test %s still running after %0d cycles", test_name, cycle_limit));
+      if (total_cycles > cycle_limit) begin
+        report_error($sformatf(
+                     "test %s still running after %0d cycles%s",
+                     test_name,
+                     cycle_limit,
+                     cycle_limit_set ? "" : " (the default limit: the test set none)"
+                     ));
         finish_test(1'b0);
       end
     end
@@ -306,6 +326,13 @@ module tb_glint_solver
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
+
+  // Each test sets the cycle watchdog's limit (cycles since time 0) first.
+  function automatic void set_cycle_limit(input int unsigned cycles);
+    if (cycles == 0) report_error("a cycle limit of 0");
+    cycle_limit = cycles;
+    cycle_limit_set = 1'b1;
+  endfunction
 
   task automatic tick(input int unsigned cycles = 1);
     repeat (cycles) @(posedge clk);
@@ -316,6 +343,18 @@ module tb_glint_solver
   task automatic wait_cycle(input int unsigned cycle);
     while (cur_cycle < cycle) tick();
   endtask
+
+  function automatic void count_reset_activity();
+    bit stalled, input_in_flight, output_owed;
+    stalled = u_dut.stall === 1'b1 && fail_safe !== 1'b1;
+    input_in_flight = inputs_pending != 0 || in_valid === 1'b1 || in_credit === 1'b1;
+    output_owed = expected_q.size() != 0 || out_credits < OUT_CREDITS;
+    resets_landed++;
+    if (stalled) resets_with_stall++;
+    if (input_in_flight) resets_with_input++;
+    if (output_owed) resets_with_output_owed++;
+    if (stalled || input_in_flight || output_owed) resets_in_flight++;
+  endfunction
 
   // Asserts rst_ni asynchronously, at a random point in the second half of
   // a cycle, so that it never coincides with a clock edge.
@@ -329,6 +368,7 @@ module tb_glint_solver
     if (u_dut.stall && (inputs_pending != 0 || in_valid)) begin
       reset_mid_stall_count++;
     end
+    count_reset_activity();
     rst_n = 1'b0;
   endtask
 
@@ -483,6 +523,27 @@ module tb_glint_solver
     end
   endfunction
 
+  // Events reached while a test's own traffic ran, without its drains (which
+  // withhold every credit and stop the feed, so they stall on their own).
+  int unsigned traffic_events[string];
+
+  function automatic void add_traffic_events(input int unsigned events_before[string]);
+    foreach (event_count[name]) begin
+      traffic_events[name] += event_count[name] -
+          (events_before.exists(name) ? events_before[name] : 0);
+    end
+  endfunction
+
+  function automatic int unsigned traffic_events_of(input string name);
+    return traffic_events.exists(name) ? traffic_events[name] : 0;
+  endfunction
+
+  function automatic void expect_traffic_event(input string name);
+    if (traffic_events_of(name) == 0) begin
+      report_error($sformatf("test traffic never reached %s", name));
+    end
+  endfunction
+
   function automatic void expect_event(input string name);
     if (events_of(name) == 0) begin
       report_error($sformatf("test never reached %s", name));
@@ -517,10 +578,11 @@ module tb_glint_solver
     u_receiver.withhold(1'b0);
   endtask
 
-  function automatic bit same_flits(input bit [7:0] a[$], input bit [7:0] b[$]);
-    if (a.size() != b.size()) return 1'b0;
-    foreach (a[i]) begin
-      if (a[i] != b[i]) return 1'b0;
+  function automatic bit same_flits(input bit [7:0] actual_flits[$],
+                                    input bit [7:0] expected_flits[$]);
+    if (actual_flits.size() != expected_flits.size()) return 1'b0;
+    foreach (actual_flits[i]) begin
+      if (actual_flits[i] != expected_flits[i]) return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -558,6 +620,9 @@ module tb_glint_solver
     if (u_code_store.errors() != 0) begin
       report_error($sformatf("code store flagged %0d bad fetches", u_code_store.errors()));
     end
+    if (!cycle_limit_set) begin
+      report_error($sformatf("test %s ran without a cycle limit of its own", test_name));
+    end
     $display("%s: %0d retires, %0d pushes, %0d flits out, %0d cut off by reset, %0d cycles",
              test_name, num_retired, num_pushed, matched_q.size(), pushes_cut_by_reset,
              total_cycles);
@@ -582,17 +647,17 @@ module tb_glint_solver
   // One-byte instructions without R7, rotating through every kind.
   function automatic void emit_fillers(input glint_program prog, input int unsigned count,
                                        inout int unsigned index);
-    int unsigned n;
+    int unsigned reg_num;
     repeat (count) begin
-      n = index % 7;
+      reg_num = index % 7;
       case (index % 9)
         0: prog.swap_a();
-        1: prog.orl_a_rn(n);
-        2: prog.anl_a_rn(n);
-        3: prog.xrl_a_rn(n);
-        4: prog.addc_a_rn(n);
-        5: prog.mov_rn_a(n);
-        6: prog.mov_a_rn(n);
+        1: prog.orl_a_rn(reg_num);
+        2: prog.anl_a_rn(reg_num);
+        3: prog.xrl_a_rn(reg_num);
+        4: prog.addc_a_rn(reg_num);
+        5: prog.mov_rn_a(reg_num);
+        6: prog.mov_a_rn(reg_num);
         7: prog.clr_c();
         default: prog.setb_c();
       endcase
@@ -667,8 +732,8 @@ module tb_glint_solver
     prog.raw(TRAP);
     prog.resolve();
 
-    cycle_limit = 20000;
-    log_enable  = 1'b1;
+    set_cycle_limit(20000);
+    log_enable = 1'b1;
     u_receiver.set_delays(1, 4);
     u_sender.set_gaps(0, 2);
     start_program(prog);
@@ -710,7 +775,7 @@ module tb_glint_solver
     int unsigned max_one, max_two, max_sjmp, max_jz, max_njz;
     int unsigned n_one, n_two, n_sjmp, n_jz, n_njz;
     retire_rec_t prev, rec;
-    bit [7:0] a;
+    bit [7:0] instr_pc;
     prog = new();
     prog.label("start");
     prog.swap_a();
@@ -740,8 +805,8 @@ module tb_glint_solver
     prog.raw(TRAP);
     prog.resolve();
 
-    cycle_limit = 20000;
-    log_enable  = 1'b1;
+    set_cycle_limit(20000);
+    log_enable = 1'b1;
     u_receiver.set_delays(1, 2);
     u_sender.set_gaps(0, 0);
     feed_mode = FEED_RANDOM;
@@ -777,26 +842,28 @@ module tb_glint_solver
     for (int i = 1; i < retire_log.size(); i++) begin
       prev = retire_log[i-1];
       rec = retire_log[i];
-      a = rec.info.pc;
-      // Code bus: the opcode phase fetches a+1; a two-byte instruction's
-      // operand phase fetches a+2, or the target of a taken branch.
+      instr_pc = rec.info.pc;
+      // Code bus: the opcode phase fetches instr_pc + 1; a two-byte
+      // instruction's operand phase fetches instr_pc + 2, or the target of a
+      // taken branch.
       opcode_cycle = rec.cycle - (rec.info.num_bytes - 1);
       if (rec.stall_total == prev.stall_total) begin
         if (addr_log.exists(opcode_cycle)) begin
-          expect_byte($sformatf("address_o in the opcode phase of %h", a),
-                      8'(addr_log[opcode_cycle]), 8'(a + 1));
+          expect_byte($sformatf("address_o in the opcode phase of %h", instr_pc),
+                      8'(addr_log[opcode_cycle]), 8'(instr_pc + 1));
         end
         if (rec.info.num_bytes == 2 && addr_log.exists(rec.cycle)) begin
-          expect_byte($sformatf("address_o in the operand phase of %h", a), 8'(addr_log[rec.cycle]),
-                      rec.info.taken ? rec.info.next_pc : 8'(a + 2));
+          expect_byte($sformatf("address_o in the operand phase of %h", instr_pc),
+                      8'(addr_log[rec.cycle]),
+                      rec.info.taken ? rec.info.next_pc : 8'(instr_pc + 2));
         end
         interval = rec.cycle - prev.cycle;
         if (!rec.info.is_branch && rec.info.num_bytes == 1) begin
           n_one++;
           if (interval > max_one) max_one = interval;
           if (interval != ONE_BYTE_CLOCKS) begin
-            report_error($sformatf("one-byte %h at %h took %0d clocks", rec.info.opcode, a, interval
-                         ));
+            report_error($sformatf(
+                         "one-byte %h at %h took %0d clocks", rec.info.opcode, instr_pc, interval));
           end
         end else begin
           if (!rec.info.is_branch) begin
@@ -813,8 +880,8 @@ module tb_glint_solver
             if (interval > max_njz) max_njz = interval;
           end
           if (interval != TWO_BYTE_CLOCKS) begin
-            report_error($sformatf("two-byte %h at %h took %0d clocks", rec.info.opcode, a, interval
-                         ));
+            report_error($sformatf(
+                         "two-byte %h at %h took %0d clocks", rec.info.opcode, instr_pc, interval));
           end
         end
       end
@@ -871,8 +938,8 @@ module tb_glint_solver
       report_error($sformatf("scan built with %0d fillers", filler));
     end
 
-    cycle_limit = 20000;
-    log_enable  = 1'b1;
+    set_cycle_limit(20000);
+    log_enable = 1'b1;
     u_receiver.set_delays(1, 2);
     u_sender.set_gaps(0, 0);
     feed_mode = FEED_RANDOM;
@@ -994,37 +1061,74 @@ module tb_glint_solver
   task automatic t_route_scan();
     glint_program prog;
     localparam int unsigned NUM_SCANS = 500;
+    // The sender alternates every SCANS_PER_PHASE scans between short gaps,
+    // which keep the buffer filled, and long ones, on which the pops stall.
+    localparam int unsigned SCANS_PER_PHASE = 50;
+    localparam int unsigned FAST_GAP_MAX = 3;
+    localparam int unsigned SLOW_GAP_MIN = 6;
+    localparam int unsigned SLOW_GAP_MAX = 30;
+    // Holds long enough to spend every credit of the largest build, so that
+    // pushes stall on the withheld credits.
+    localparam int unsigned ROUTE_MAX_HOLD = 150;
+    int unsigned gap_stalls, withheld_before, withheld_in_scan, phase;
+    int unsigned push_stalls_in_scan, exhausted_in_scan;
     prog = new();
     build_route_scan(prog);
-    cycle_limit = 400000;
+    set_cycle_limit(400000);
     u_receiver.set_delays(1, 8);
-    u_sender.set_gaps(0, 3);
+    u_sender.set_gaps(0, FAST_GAP_MAX);
     feed_mode = FEED_BIASED;
     feed_low_water = 4;
-    chaos_max_hold = 60;
+    chaos_max_hold = ROUTE_MAX_HOLD;
     feed_enable = 1'b1;
     chaos_enable = 1'b1;
     start_program(prog);
+    gap_stalls = 0;
+    phase = 0;
+    withheld_before = u_receiver.withheld_cycles;
     while (retire_count_at[0] < NUM_SCANS) begin
       tick();
+      if (retire_count_at[0] / SCANS_PER_PHASE != phase) begin
+        phase = retire_count_at[0] / SCANS_PER_PHASE;
+        if (phase % 2 == 1) u_sender.set_gaps(SLOW_GAP_MIN, SLOW_GAP_MAX);
+        else u_sender.set_gaps(0, FAST_GAP_MAX);
+      end
       if (fail_safe === 1'b1) begin
         report_error("fail-safe during the route scan");
         break;
       end
+      // A pop stalled while the sender held a credit and a queued flit and
+      // sent nothing: it waits out one of its gaps.
+      if (u_dut.stall === 1'b1 && op_pops(
+              code_image[ref_model.get_pc()]
+          ) && in_valid !== 1'b1 && sender_credits != 0 && u_sender.queued() != 0) begin
+        gap_stalls++;
+      end
     end
+    // Counted before the drain, which withholds every credit itself.
+    withheld_in_scan = u_receiver.withheld_cycles - withheld_before;
+    push_stalls_in_scan = events_of("cp_push_stall");
+    exhausted_in_scan = events_of("cp_credits_exhausted");
     drain();
     expect_event("cp_taken_jz");
     expect_event("cp_not_taken_jz");
     expect_event("cp_credits_exhausted");
     $display("route_scan: %0d scans, %0d flits in, %0d flits out", retire_count_at[0],
              u_sender.sent_count, matched_q.size());
+    $display(
+        "route_scan: %0d pop stall cycles on a sender gap, %0d cycles of credits withheld, %0d push stall cycles, %0d cycles with no credit in hand",
+        gap_stalls, withheld_in_scan, push_stalls_in_scan, exhausted_in_scan);
+    if (gap_stalls == 0) report_error("no pop stalled on a sender gap during the scan");
+    if (withheld_in_scan == 0) report_error("the receiver withheld no credit during the scan");
+    if (push_stalls_in_scan == 0) report_error("no push stalled on no credit during the scan");
+    if (exhausted_in_scan == 0) report_error("credits never ran out during the scan");
   endtask
 
   // A pop stalled on an empty buffer executes in cycle k+1 after the flit of
   // cycle k; in_credit_o follows in k+2.
   task automatic t_stall_pop_resume();
     glint_program prog;
-    int unsigned k, resumed;
+    int unsigned flit_cycle, resumed;
     bit [7:0] pop_pc;
     prog = new();
     prog.mov_a_imm(8'h11);
@@ -1039,7 +1143,7 @@ module tb_glint_solver
     prog.sjmp("loop");
     prog.resolve();
 
-    cycle_limit = 20000;
+    set_cycle_limit(20000);
     u_receiver.set_delays(1, 3);
     u_sender.set_gaps(0, 0);
     start_program(prog);
@@ -1051,11 +1155,12 @@ module tb_glint_solver
         report_error($sformatf("stalled at %h, not on a pop", pop_pc));
       end
       u_sender.send(8'($urandom));
-      wait_in_valid(20, k);
-      expect_bit($sformatf("stall in cycle %0d, the flit's cycle", k), u_dut.stall, 1'b1);
+      wait_in_valid(20, flit_cycle);
+      expect_bit($sformatf("stall in cycle %0d, the flit's cycle", flit_cycle), u_dut.stall, 1'b1);
       expect_bit("retire in the flit's cycle", u_dut.retire, 1'b0);
       tick();
-      expect_bit($sformatf("retire in cycle %0d, after the flit", k + 1), u_dut.retire, 1'b1);
+      expect_bit($sformatf("retire in cycle %0d, after the flit", flit_cycle + 1), u_dut.retire,
+                 1'b1);
       expect_byte("retire_pc of the resumed pop", u_dut.retire_pc, pop_pc);
       expect_bit("stall in the resume cycle", u_dut.stall, 1'b0);
       if (u_dut.retire === 1'b1 && u_dut.retire_pc === pop_pc) resumed++;
@@ -1069,7 +1174,7 @@ module tb_glint_solver
   // A push stalled on no credit executes in the cycle after the credit pulse.
   task automatic t_stall_push_resume();
     glint_program prog;
-    int unsigned t, resumed;
+    int unsigned credit_cycle, resumed;
     bit [7:0] push_pc;
     prog = new();
     prog.mov_a_imm(8'h01);
@@ -1079,7 +1184,7 @@ module tb_glint_solver
     prog.sjmp("loop");
     prog.resolve();
 
-    cycle_limit = 20000;
+    set_cycle_limit(20000);
     u_receiver.set_delays(1, 4);
     start_program(prog);
     resumed = 0;
@@ -1092,11 +1197,13 @@ module tb_glint_solver
                      ));
       end
       u_receiver.withhold(1'b0);
-      wait_out_credit(40, t);
-      expect_bit($sformatf("stall in cycle %0d, the credit's cycle", t), u_dut.stall, 1'b1);
+      wait_out_credit(40, credit_cycle);
+      expect_bit($sformatf("stall in cycle %0d, the credit's cycle", credit_cycle), u_dut.stall,
+                 1'b1);
       expect_bit("retire in the credit's cycle", u_dut.retire, 1'b0);
       tick();
-      expect_bit($sformatf("retire in cycle %0d, after the credit", t + 1), u_dut.retire, 1'b1);
+      expect_bit($sformatf("retire in cycle %0d, after the credit", credit_cycle + 1), u_dut.retire,
+                 1'b1);
       expect_byte("retire_pc of the resumed push", u_dut.retire_pc, push_pc);
       if (u_dut.retire === 1'b1 && u_dut.retire_pc === push_pc) resumed++;
       tick();
@@ -1116,21 +1223,40 @@ module tb_glint_solver
     chaos_max_hold = 80;
   endtask
 
-  // Random legal programs against the model.
+  // Random legal programs against the model. Across the run, outside the
+  // drains, pops and pushes happen and stall, and JZ goes both ways.
   task automatic t_random_prog();
     glint_program  prog;
     glint_prog_gen gen;
     localparam int unsigned NUM_RETIRES = 5000;
-    localparam int unsigned NUM_RUNS = 6;
-    cycle_limit = 400000;
+    localparam int unsigned NUM_RUNS = 24;
+    // Every third program gets a slow sender, so that pops stall on an empty
+    // buffer; the others keep it filled.
+    localparam int unsigned SLOW_SENDER_EVERY = 3;
+    localparam int unsigned SLOW_GAP_MIN = 8;
+    localparam int unsigned SLOW_GAP_MAX = 30;
+    // About 8,000 cycles per program with its drain, 20,000 with a slow
+    // sender.
+    localparam int unsigned CYCLES_PER_RUN = 30000;
+    int unsigned events_before[string];
+    int unsigned pops_in_traffic, pushes_in_traffic, pops_before, pushes_before;
+    set_cycle_limit(NUM_RUNS * CYCLES_PER_RUN);
     gen = new(seed);
+    pops_in_traffic = 0;
+    pushes_in_traffic = 0;
     for (int run = 0; run < NUM_RUNS; run++) begin
       prog = new();
       gen.generate_program(prog, $urandom_range(120, 30));
       configure_traffic();
+      if (run % SLOW_SENDER_EVERY == SLOW_SENDER_EVERY - 1) begin
+        u_sender.set_gaps(SLOW_GAP_MIN, SLOW_GAP_MAX);
+      end
       feed_enable  = 1'b1;
       chaos_enable = 1'b1;
       start_program(prog);
+      events_before = event_count;
+      pops_before   = num_popped;
+      pushes_before = num_pushed;
       while (num_retired < (run + 1) * NUM_RETIRES) begin
         tick();
         if (fail_safe === 1'b1) begin
@@ -1138,18 +1264,31 @@ module tb_glint_solver
           break;
         end
       end
+      add_traffic_events(events_before);
+      pops_in_traffic += num_popped - pops_before;
+      pushes_in_traffic += num_pushed - pushes_before;
       drain();
     end
-    $display("random_prog: %0d retires, %0d stall cycles in the last run", num_retired,
-             stall_total);
+    $display("random_prog: %0d programs, %0d retires, %0d stall cycles in the last run", NUM_RUNS,
+             num_retired, stall_total);
+    $display(
+        "random_prog: outside the drains %0d pops, %0d pop stall cycles, %0d pushes, %0d push stall cycles, %0d taken JZ, %0d not-taken JZ",
+        pops_in_traffic, traffic_events_of("cp_pop_stall"), pushes_in_traffic, traffic_events_of(
+        "cp_push_stall"), traffic_events_of("cp_taken_jz"), traffic_events_of("cp_not_taken_jz"));
+    if (pops_in_traffic == 0) report_error("no pop outside the drains");
+    if (pushes_in_traffic == 0) report_error("no push outside the drains");
+    expect_traffic_event("cp_pop_stall");
+    expect_traffic_event("cp_push_stall");
+    expect_traffic_event("cp_taken_jz");
+    expect_traffic_event("cp_not_taken_jz");
   endtask
 
   // Random programs with rst_ni asserted at random cycles.
   task automatic t_reset_in_operation();
     glint_program  prog;
     glint_prog_gen gen;
-    localparam int unsigned NUM_SEGMENTS = 30;
-    cycle_limit = 400000;
+    localparam int unsigned NUM_SEGMENTS = 60;
+    set_cycle_limit(400000);
     gen = new(seed + 1);
     for (int seg = 0; seg < NUM_SEGMENTS; seg++) begin
       prog = new();
@@ -1168,6 +1307,13 @@ module tb_glint_solver
     end
     drain();
     $display("reset_in_operation: %0d segments, %0d retires", NUM_SEGMENTS, num_retired);
+    $display(
+        "reset_in_operation: %0d resets landed, %0d with activity in flight: %0d with X stalled, %0d with an input flit or its credit in flight, %0d with an output flit or its credit owed",
+        resets_landed, resets_in_flight, resets_with_stall, resets_with_input,
+        resets_with_output_owed);
+    if (resets_with_stall == 0) report_error("no reset landed with X stalled");
+    if (resets_with_input == 0) report_error("no reset landed with an input flit in flight");
+    if (resets_with_output_owed == 0) report_error("no reset landed with an output flit owed");
   endtask
 
   // ADDC FFh + 01h + C = 1 gives 01h, C = 1, Z = 0: immediate, register and
@@ -1214,7 +1360,7 @@ module tb_glint_solver
     prog.sjmp("done");
     prog.resolve();
 
-    cycle_limit = 5000;
+    set_cycle_limit(5000);
     u_receiver.set_delays(1, 2);
     start_program(prog);
     u_sender.send(8'h01);
@@ -1254,7 +1400,7 @@ module tb_glint_solver
     glint_program       prog;
     bit           [7:0] pcs  [$];
     int unsigned        base;
-    cycle_limit = 10000;
+    set_cycle_limit(10000);
     u_receiver.set_delays(1, 2);
 
     // 02h + 2 + F0h = F4h; F7h + 2 + 0Dh = 06h; 07h + 2 + F5h = FEh;
@@ -1320,7 +1466,7 @@ module tb_glint_solver
   // out_credit_i pulse; it still resumes in the cycle after its flit.
   task automatic t_pop_stall_credit_return();
     glint_program       prog;
-    int unsigned        k;
+    int unsigned        flit_cycle;
     bit           [7:0] pop_pc;
     prog = new();
     prog.mov_a_imm(8'h5A);
@@ -1333,7 +1479,7 @@ module tb_glint_solver
     prog.sjmp("loop");
     prog.resolve();
 
-    cycle_limit = 40000;
+    set_cycle_limit(40000);
     u_sender.set_gaps(0, 0);
     start_program(prog);
     u_sender.send(8'($urandom));
@@ -1346,19 +1492,20 @@ module tb_glint_solver
       end
       u_sender.send(8'($urandom));
       u_sender.send(8'($urandom));
-      wait_in_valid(20, k);
-      expect_bit($sformatf("stall in cycle %0d, the flit's cycle", k), u_dut.stall, 1'b1);
+      wait_in_valid(20, flit_cycle);
+      expect_bit($sformatf("stall in cycle %0d, the flit's cycle", flit_cycle), u_dut.stall, 1'b1);
       tick();
-      expect_bit($sformatf("retire in cycle %0d, after the flit", k + 1), u_dut.retire, 1'b1);
+      expect_bit($sformatf("retire in cycle %0d, after the flit", flit_cycle + 1), u_dut.retire,
+                 1'b1);
       expect_byte("retire_pc of the resumed pop", u_dut.retire_pc, pop_pc);
     end
     expect_event("cp_pop_stall_in_credit");
     expect_event("cp_pop_stall_out_credit");
-    expect_event("pop_stall_both_credits");
+    expect_event("cp_pop_stall_both_credits");
     $display(
         "pop_stall_credit_return: pop stalled with in_credit_o %0d, out_credit_i %0d, both %0d times",
         events_of("cp_pop_stall_in_credit"), events_of("cp_pop_stall_out_credit"), events_of(
-        "pop_stall_both_credits"));
+        "cp_pop_stall_both_credits"));
   endtask
 
   // rst_ni asserted while a pop or a push is stalled and flits are in flight
@@ -1375,7 +1522,7 @@ module tb_glint_solver
     prog.sjmp("loop");
     prog.resolve();
 
-    cycle_limit = 100000;
+    set_cycle_limit(100000);
     feed_mode = FEED_COUNT;
     feed_counter = 8'h00;
     pop_resets = 0;
@@ -1465,7 +1612,7 @@ module tb_glint_solver
     bit [7:0] illegal_ops[$];
     bit [7:0] target;
     bit [7:0] op;
-    cycle_limit = 60000 + ILL_RANDOM_PROGRAMS * (2 * ILL_RANDOM_LIMIT + DRAIN_LIMIT);
+    set_cycle_limit(60000 + ILL_RANDOM_PROGRAMS * (2 * ILL_RANDOM_LIMIT + DRAIN_LIMIT));
     u_receiver.set_delays(1, 2);
     log_enable  = 1'b1;
     num_illegal = 0;
@@ -1601,20 +1748,21 @@ module tb_glint_solver
   endtask
 
   // Checks a trip in cycle t that the test observed itself.
-  task automatic check_trip_at(input int unsigned t, input trip_cause_e cause);
-    expect_bit($sformatf("fail_safe_o in the trip cycle %0d", t), fail_safe, 1'b0);
+  task automatic check_trip_at(input int unsigned trip_at, input trip_cause_e cause);
+    expect_bit($sformatf("fail_safe_o in the trip cycle %0d", trip_at), fail_safe, 1'b0);
     expect_bit("retire in the trip cycle", u_dut.retire, 1'b0);
     tick();
-    expect_bit($sformatf("fail_safe_o in cycle %0d, after the trip", t + 1), fail_safe, 1'b1);
+    expect_bit($sformatf("fail_safe_o in cycle %0d, after the trip", trip_at + 1), fail_safe, 1'b1);
     expect_bit("psen_n_o after the trip", psen_n, 1'b1);
     expect_cause(cause);
     watch_halted(cause.name(), cause);
     // The monitor records the trip at the end of the first fail-safe cycle.
-    if (!trip_seen || trip_cycle != t) begin
-      report_error($sformatf("%s: trip cycle %0d, expected %0d", cause.name(), trip_cycle, t));
+    if (!trip_seen || trip_cycle != trip_at) begin
+      report_error($sformatf("%s: trip cycle %0d, expected %0d", cause.name(), trip_cycle, trip_at
+                   ));
     end
     $display("%s: trip cycle %0d measured, %0d expected; fail_safe_o from cycle %0d", cause.name(),
-             trip_cycle, t, t + 1);
+             trip_cycle, trip_at, trip_at + 1);
   endtask
 
   // The pop-and-push loop the credit tests run.
@@ -1634,14 +1782,14 @@ module tb_glint_solver
   // counts only from the next cycle.
   task automatic t_in_overflow();
     glint_program prog;
-    int unsigned  t;
+    int unsigned  violation_cycle;
     prog = new();
     prog.mov_a_imm(8'h33);
     prog.label("loop");
     prog.mov_rn_a(7);
     prog.sjmp("loop");
     prog.resolve();
-    cycle_limit = 5000;
+    set_cycle_limit(5000);
     u_receiver.set_delays(1, 2);
     u_sender.set_gaps(0, 1);
     start_program(prog);
@@ -1654,9 +1802,9 @@ module tb_glint_solver
     expect_bit("fail_safe_o with the buffer full", fail_safe, 1'b0);
     u_sender.violate_next();
     u_sender.send(8'hEE);
-    wait_in_valid(20, t);
+    wait_in_valid(20, violation_cycle);
     if (sender_credits != 0) report_error("the flit had a credit");
-    check_trip_at(t, TRIP_IN_OVERFLOW);
+    check_trip_at(violation_cycle, TRIP_IN_OVERFLOW);
     expect_event("cp_buffer_full");
 
     // Buffer full, the program stalled on a push; once the credits come
@@ -1691,11 +1839,11 @@ module tb_glint_solver
     u_sender.violate_next();
     u_sender.send(8'hDD);
     tick();
-    t = cur_cycle;
-    expect_bit($sformatf("in_credit_o in cycle %0d", t), in_credit, 1'b1);
-    expect_bit($sformatf("the violating flit in cycle %0d", t), in_valid, 1'b1);
+    violation_cycle = cur_cycle;
+    expect_bit($sformatf("in_credit_o in cycle %0d", violation_cycle), in_credit, 1'b1);
+    expect_bit($sformatf("the violating flit in cycle %0d", violation_cycle), in_valid, 1'b1);
     if (sender_credits != 0) report_error("the flit had a credit");
-    check_trip_at(t, TRIP_IN_OVERFLOW);
+    check_trip_at(violation_cycle, TRIP_IN_OVERFLOW);
   endtask
 
   // The receiver returns a credit beyond OUT_CREDITS; one less full is
@@ -1703,9 +1851,9 @@ module tb_glint_solver
   // does not happen.
   task automatic t_out_credit_overflow();
     glint_program prog;
-    int unsigned t, flits_before;
+    int unsigned excess_credit_cycle, flits_before;
     prog = echo_program();
-    cycle_limit = 5000;
+    set_cycle_limit(5000);
     u_receiver.set_delays(1, 2);
     u_sender.set_gaps(0, 0);
 
@@ -1713,9 +1861,9 @@ module tb_glint_solver
     start_program(prog);
     tick(10);
     u_receiver.extra_credit();
-    wait_out_credit(10, t);
+    wait_out_credit(10, excess_credit_cycle);
     if (out_credits != OUT_CREDITS) report_error("credits not all in hand");
-    check_trip_at(t, TRIP_OUT_CREDIT_OVERFLOW);
+    check_trip_at(excess_credit_cycle, TRIP_OUT_CREDIT_OVERFLOW);
 
     // One flit out with its credit withheld: one extra credit is legal, the
     // next one overflows.
@@ -1725,14 +1873,14 @@ module tb_glint_solver
     tick(20);
     if (out_credits != OUT_CREDITS - 1) report_error("the pushed flit's credit came back");
     u_receiver.extra_credit();
-    wait_out_credit(10, t);
+    wait_out_credit(10, excess_credit_cycle);
     for (int unsigned c = 0; c < 20; c++) begin
       tick();
       expect_bit("fail_safe_o after a legal extra credit", fail_safe, 1'b0);
     end
     u_receiver.extra_credit();
-    wait_out_credit(10, t);
-    check_trip_at(t, TRIP_OUT_CREDIT_OVERFLOW);
+    wait_out_credit(10, excess_credit_cycle);
+    check_trip_at(excess_credit_cycle, TRIP_OUT_CREDIT_OVERFLOW);
     u_receiver.withhold(1'b0);
 
     // All credits in hand: a flit sent in cycle c is popped in c+2 and
@@ -1743,12 +1891,12 @@ module tb_glint_solver
     u_sender.send(8'h24);
     tick(2);
     u_receiver.extra_credit();
-    wait_out_credit(10, t);
+    wait_out_credit(10, excess_credit_cycle);
     if (out_credits != OUT_CREDITS || !op_pushes(code_image[ref_model.get_pc()])) begin
       report_error($sformatf(
                    "excess credit with %0d credits, model at %h", out_credits, ref_model.get_pc()));
     end
-    check_trip_at(t, TRIP_OUT_CREDIT_OVERFLOW);
+    check_trip_at(excess_credit_cycle, TRIP_OUT_CREDIT_OVERFLOW);
     if (matched_q.size() != flits_before) begin
       report_error($sformatf(
                    "%0d flits out after the excess credit in the push's cycle",
@@ -1782,15 +1930,15 @@ module tb_glint_solver
   // Sends one flit so that its output flit comes in cycle out_at, using the
   // latency measured at the start of the test; checks that it did.
   task automatic place_flit(input int unsigned out_at, input int unsigned latency);
-    int unsigned f;
+    int unsigned seen_cycle;
     if (out_at < cur_cycle + latency) begin
       report_error($sformatf("flit for cycle %0d asked for in cycle %0d", out_at, cur_cycle));
     end
     wait_cycle(out_at - latency);
     u_sender.send(8'($urandom));
-    wait_out_valid(out_at + 10, f);
-    if (f != out_at) begin
-      report_error($sformatf("flit placed in cycle %0d, wanted %0d", f, out_at));
+    wait_out_valid(out_at + 10, seen_cycle);
+    if (seen_cycle != out_at) begin
+      report_error($sformatf("flit placed in cycle %0d, wanted %0d", seen_cycle, out_at));
     end
   endtask
 
@@ -1799,14 +1947,15 @@ module tb_glint_solver
 
   task automatic t_watchdog();
     glint_program prog;
-    int unsigned call_cycle, k0, f0, f, last_f, latency;
+    int unsigned
+        call_cycle, first_in_cycle, first_out_cycle, next_out_cycle, last_out_cycle, latency;
     prog = new();
     prog.label("loop");
     prog.mov_a_rn(7);
     prog.mov_rn_a(7);
     prog.sjmp("loop");
     prog.resolve();
-    cycle_limit = 12 * WDOG_CYCLES + 4000;
+    set_cycle_limit(12 * WDOG_CYCLES + 4000);
     u_receiver.set_delays(1, 1);
     u_sender.set_gaps(0, 0);
 
@@ -1814,21 +1963,22 @@ module tb_glint_solver
     start_program(prog);
     expect_wdog_trip("no flit", WDOG_CYCLES);
 
-    // From a flit in cycle f0: the next may come in f0 + WDOG_CYCLES; after
-    // that one, with nothing more, the trip cycle is f + WDOG_CYCLES + 1.
+    // From a flit in cycle first_out_cycle: the next may come in first_out_cycle + WDOG_CYCLES; after
+    // that one, with nothing more, the trip cycle is next_out_cycle + WDOG_CYCLES + 1.
     start_program(prog);
     wait_cycle(WDOG_FIRST_SEND);
     call_cycle = cur_cycle;
     u_sender.send(8'($urandom));
-    wait_in_valid(20, k0);
-    wait_out_valid(20, f0);
-    latency = f0 - call_cycle;
+    wait_in_valid(20, first_in_cycle);
+    wait_out_valid(20, first_out_cycle);
+    latency = first_out_cycle - call_cycle;
     $display("watchdog: send() in cycle %0d, input flit in %0d, output flit in %0d", call_cycle,
-             k0, f0);
-    place_flit(f0 + WDOG_CYCLES, latency);
+             first_in_cycle, first_out_cycle);
+    place_flit(first_out_cycle + WDOG_CYCLES, latency);
     tick();
     expect_bit("fail_safe_o after a flit in the last permitted cycle", fail_safe, 1'b0);
-    expect_wdog_trip("flit in the last permitted cycle after a flit", f0 + 2 * WDOG_CYCLES + 1);
+    expect_wdog_trip("flit in the last permitted cycle after a flit",
+                     first_out_cycle + 2 * WDOG_CYCLES + 1);
 
     // From reset: a flit in cycle WDOG_CYCLES - 1 prevents the trip.
     start_program(prog);
@@ -1853,33 +2003,33 @@ module tb_glint_solver
     end
     start_program(prog);
     place_flit(WDOG_FIRST_SEND + latency, latency);
-    f0 = WDOG_FIRST_SEND + latency;
-    place_flit(f0 + WDOG_CYCLES + 1, latency);
+    first_out_cycle = WDOG_FIRST_SEND + latency;
+    place_flit(first_out_cycle + WDOG_CYCLES + 1, latency);
     tick();
     expect_bit("fail_safe_o after a flit one cycle late after a flit", fail_safe, 1'b1);
     expect_cause(TRIP_WATCHDOG);
     tick();
     $display("watchdog: flit one cycle late after a flit: trip cycle %0d measured, %0d expected",
-             trip_cycle, f0 + WDOG_CYCLES + 1);
-    if (trip_cycle != f0 + WDOG_CYCLES + 1) begin
+             trip_cycle, first_out_cycle + WDOG_CYCLES + 1);
+    if (trip_cycle != first_out_cycle + WDOG_CYCLES + 1) begin
       report_error($sformatf(
                    "flit one cycle late after a flit: trip in cycle %0d, expected %0d",
                    trip_cycle,
-                   f0 + WDOG_CYCLES + 1
+                   first_out_cycle + WDOG_CYCLES + 1
                    ));
     end
 
     // Flits at random spacing within the limit, on the run's seed; the trip
     // comes WDOG_CYCLES + 1 cycles after the last.
     start_program(prog);
-    f = WDOG_FIRST_SEND + latency;
-    last_f = f;
+    next_out_cycle = WDOG_FIRST_SEND + latency;
+    last_out_cycle = next_out_cycle;
     for (int unsigned n = 0; n < WDOG_RANDOM_FLITS; n++) begin
-      place_flit(f, latency);
-      last_f = f;
-      f += $urandom_range(WDOG_CYCLES, latency + 1);
+      place_flit(next_out_cycle, latency);
+      last_out_cycle = next_out_cycle;
+      next_out_cycle += $urandom_range(WDOG_CYCLES, latency + 1);
     end
-    expect_wdog_trip("random flits", last_f + WDOG_CYCLES + 1);
+    expect_wdog_trip("random flits", last_out_cycle + WDOG_CYCLES + 1);
     expect_event("cp_wdog_last_cycle");
     expect_event("cp_trip_watchdog");
   endtask
@@ -1896,6 +2046,7 @@ module tb_glint_solver
     pushes_cut_by_reset = 0;
     num_retired = 0;
     num_pushed = 0;
+    num_popped = 0;
     foreach (retire_count_at[i]) retire_count_at[i] = 0;
     feed_enable = 1'b0;
     feed_mode = FEED_RANDOM;
@@ -1905,9 +2056,13 @@ module tb_glint_solver
     chaos_withholding = 1'b0;
     chaos_countdown = 0;
     chaos_max_hold = 60;
-    cycle_limit = 0;
     test_started = 1'b0;
     reset_mid_stall_count = 0;
+    resets_landed = 0;
+    resets_in_flight = 0;
+    resets_with_stall = 0;
+    resets_with_input = 0;
+    resets_with_output_owed = 0;
     num_errors = 0;
     log_enable = 1'b0;
     addr_log_enable = 1'b0;
