@@ -13,7 +13,9 @@ Module-based SystemVerilog on Verilator (``--binary --timing --assert``),
 plain modules, tasks and classes. Every test is self-checking: expected
 values come from the reference model or from an expectation written in the
 test from the specification, never from the design. Every test has a cycle
-watchdog (a kill after a fixed number of clock cycles fails the test), runs
+watchdog (a kill after a fixed number of clock cycles fails the test; in the
+top-level bench a default of 100,000 cycles holds from time zero, and a test
+that sets no limit of its own fails), runs
 from random initial state (``--x-initial unique``, ``+verilator+rand+reset+2``
 with the run's seed), prints its seed and its measured figures, and ends with
 ``TEST PASSED`` or ``TEST FAILED``. A bench selects its test with
@@ -305,18 +307,25 @@ perf_scan                48 one-byte, 8 two-byte and 4 taken branches: each
                          figure
 route_scan               a route-locking scan (pop track and point bytes, ANL,
                          ORL, XRL, push aspects, SJMP back), hundreds of scans
-                         with random input, sender gaps and credit withholding
-                         on fixed seeds
+                         with random input, sender gaps (short and long
+                         phases every 50 scans) and credit holds up to 150
+                         cycles on fixed seeds; requires pop stalls on a
+                         sender gap, withheld credits, push stalls and
+                         credits running out before the drain
 stall_pop_resume         a pop stalled on an empty buffer executes in cycle
                          k+1 after the flit of cycle k; ``in_credit_o`` in k+2
 stall_push_resume        a push stalled on no credit executes in the cycle
                          after the credit pulse
-random_prog              random legal programs with bounded forward and
-                         backward branches, a fixed number of retirements,
-                         against the model
+random_prog              24 random legal programs per seed with bounded
+                         forward and backward branches, a fixed number of
+                         retirements, against the model; every third with a
+                         slow sender; requires pops, pop stalls, pushes, push
+                         stalls and both JZ outcomes
 reset_in_operation       random program with ``rst_ni`` asserted at random
-                         cycles; after each reset the model restarts and both
-                         channel partners reset
+                         cycles, 60 segments; after each reset the model
+                         restarts and both channel partners reset; requires
+                         resets landing with X stalled, with an input flit in
+                         flight and with an output flit or credit owed
 addc_ff_01_carry         corner: ADDC with FFh + 01h + C = 1 gives 01h, C = 1,
                          Z = 0 (immediate, register and R7 forms)
 rel_wrap_negative        corner: a negative rel near 00h wraps the target past
@@ -404,10 +413,10 @@ the top-level bench, but no make target reads them today.
 
 Separately, the retire monitor counts each event by the same name, and some
 tests require their events from those counts: instr_each (the three branch
-outcomes), route_scan (taken and not-taken JZ, credits exhausted),
+outcomes), route_scan, random_prog and reset_in_operation (the events named
+in their rows below),
 addc_ff_01_carry, rel_wrap_negative, pop_stall_credit_return (both credit
-events, and the uncovered count ``pop_stall_both_credits`` of a pop stalled
-while both credit pulses are high), in_overflow (buffer full) and watchdog
+events, and ``pop_stall_both_credits``), in_overflow (buffer full) and watchdog
 (last permitted cycle, watchdog trip).
 
 ===============================  =============================================
@@ -418,6 +427,9 @@ cp_rel_wrap_negative             taken branch with negative rel and target
                                  above its PC
 cp_pop_stall_in_credit           pop stalled while ``in_credit_o`` is high
 cp_pop_stall_out_credit          pop stalled while ``out_credit_i`` is high
+cp_pop_stall_both_credits        pop stalled while ``in_credit_o`` and
+                                 ``out_credit_i`` are both high
+cp_pop_stall                     pop stalled on an empty input buffer
 cp_reset_mid_stall               ``rst_ni`` falls while X is stalled and a
                                  flit is buffered or on the channel
 cp_push_stall                    MOV R7,A stalled on no credit
