@@ -14,6 +14,12 @@ module tb_glint_fetch_ctrl;
   localparam int unsigned RANDOM_PROGRAMS = 40;
   localparam int unsigned RANDOM_RUN_CYCLES = 1500;
   localparam int unsigned HALT_TRIALS = 48;
+  localparam int unsigned HALT_RELEASE_TRIALS = 84;
+  localparam int unsigned HALT_PROBE_CYCLES = 160;
+  localparam int unsigned HALT_PROBE_TRIES = 20;
+  localparam int unsigned HALT_PULSE_MAX = 12;
+  localparam int unsigned HALT_HOLD_MIN = 100;
+  localparam int unsigned HALT_HOLD_MAX = 300;
   localparam int unsigned FIRST_X_CYCLE = 2;
   localparam int NO_CYCLE = -1;
   // Filler of unused code bytes: an illegal opcode, so a runaway fetch trips.
@@ -25,6 +31,19 @@ module tb_glint_fetch_ctrl;
     DRIVE_PLAN,
     DRIVE_RANDOM
   } drive_mode_e;
+
+  // What X holds in a cycle, as the model sees it: the points at which a
+  // halt can arrive.
+  typedef enum int {
+    POINT_IDLE,
+    POINT_ONE_BYTE,
+    POINT_TWO_BYTE_OPCODE,
+    POINT_BRANCH_OPCODE,
+    POINT_OPERAND,
+    POINT_STALL,
+    POINT_ILLEGAL
+  } halt_point_e;
+  localparam int unsigned HALT_POINT_KINDS = int'(POINT_ILLEGAL) + 1;
 
   // What the specification's pipeline holds between edges.
   typedef struct packed {
@@ -109,6 +128,9 @@ module tb_glint_fetch_ctrl;
   logic  credit_q;
   logic  trip_q;
   logic  fail_safe_q;
+  // Off, halt_i is only this cycle's causes and falls again: the unit's own
+  // contract, not the supervisor's stickiness, must then keep it halted.
+  logic  halt_sticky;
   data_t garbage_q;
   logic  zero_next;
   logic  not_empty_next;
@@ -130,7 +152,7 @@ module tb_glint_fetch_ctrl;
     else if (halt_i) fail_safe_q <= 1'b1;
   end
 
-  assign halt_i = illegal_opcode_o | trip_q | fail_safe_q;
+  assign halt_i = illegal_opcode_o | trip_q | (halt_sticky & fail_safe_q);
   assign zero_i = zero_q;
   assign in_not_empty_i = not_empty_q;
   assign out_credit_avail_i = credit_q;
@@ -169,6 +191,9 @@ module tb_glint_fetch_ctrl;
   logic         tr_push            [TRACE_LEN];
   logic         tr_illegal         [TRACE_LEN];
   data_t        tr_imm             [TRACE_LEN];
+  logic         tr_halt            [TRACE_LEN];
+  halt_point_e  tr_point           [TRACE_LEN];
+  pc_t          tr_x_pc            [TRACE_LEN];
 
   // Stays empty: the expectation of a strobe that must never come.
   int           no_cycles          [        $];
@@ -329,9 +354,24 @@ module tb_glint_fetch_ctrl;
     end
   endtask
 
+  function automatic halt_point_e model_point();
+    mnemonic_e x_mnemonic;
+    x_mnemonic = ref_mnemonic(model_out.opcode);
+    if (!model_out.x_live) return POINT_IDLE;
+    if (model_out.illegal) return POINT_ILLEGAL;
+    if (!model_out.opcode_phase) return POINT_OPERAND;
+    if (model_out.stall) return POINT_STALL;
+    if (x_mnemonic == MN_SJMP || x_mnemonic == MN_JZ) return POINT_BRANCH_OPCODE;
+    if (ref_two_byte(x_mnemonic)) return POINT_TWO_BYTE_OPCODE;
+    return POINT_ONE_BYTE;
+  endfunction
+
   task automatic record_cycle();
     mnemonic_e x_mnemonic;
     if (cycle >= 0 && cycle < TRACE_LEN) begin
+      tr_halt[cycle]      = halt_i;
+      tr_point[cycle]     = model_point();
+      tr_x_pc[cycle]      = model_out.opcode_pc;
       tr_addr[cycle]      = address_o[PC_W-1:0];
       tr_psen_n[cycle]    = psen_n_o;
       tr_retire[cycle]    = retire_o;
@@ -585,25 +625,31 @@ module tb_glint_fetch_ctrl;
 
   // ---------------------------------------------------------------- tests
 
-  task automatic test_reset_first_fetch();
+  // With reset asserted: release it and check the first fetches of the
+  // specification's reset diagram on a program of one-byte instructions.
+  task automatic check_first_fetch(input string test, input int unsigned hold_cycles);
     int cycles[$];
     int pcs[$];
     int addrs[$];
-    assert_reset(1);
     plan_defaults();
     for (int i = 0; i < CODE_BYTES; i++) code_mem[i] = random_one_byte_opcode(0);
-    release_reset(3);
+    release_reset(hold_cycles);
     run_to_cycle(14);
-    check_value("reset_first_fetch: psen_n_o in cycle 0", 32'(tr_psen_n[0]), 32'h1);
-    check_value("reset_first_fetch: address_o in cycle 0", 32'(tr_addr[0]), 32'h0);
+    check_value({test, ": psen_n_o in cycle 0"}, 32'(tr_psen_n[0]), 32'h1);
+    check_value({test, ": address_o in cycle 0"}, 32'(tr_addr[0]), 32'h0);
     addrs = {};
     for (int c = 1; c < 13; c++) addrs.push_back(c - 1);
-    expect_addresses("reset_first_fetch", 1, addrs);
+    expect_addresses(test, 1, addrs);
     for (int c = FIRST_X_CYCLE; c < 13; c++) begin
       cycles.push_back(c);
       pcs.push_back(c - FIRST_X_CYCLE);
     end
-    expect_retires("reset_first_fetch", 13, cycles, pcs);
+    expect_retires(test, 13, cycles, pcs);
+  endtask
+
+  task automatic test_reset_first_fetch();
+    assert_reset(1);
+    check_first_fetch("reset_first_fetch", 3);
   endtask
 
   task automatic test_one_byte_b2b();
@@ -938,6 +984,151 @@ module tb_glint_fetch_ctrl;
     end
   endtask
 
+  // halt_i high for one or more cycles at a chosen kind of point, then low
+  // again (a trip from another cause, or the unit's own illegal opcode, with
+  // no sticky fail-safe behind it): from the cycle after the first halt_i the
+  // unit stays halted until reset, and after reset it fetches from 00h. A
+  // probe run of the same program and plans without a trip finds the cycles
+  // of each kind of point; the run with the trip is identical up to it.
+  task automatic test_halt_release();
+    int          starts         [               $];
+    int          candidates     [               $];
+    int          illegal_cycles [               $];
+    int unsigned point_hits     [HALT_POINT_KINDS];
+    halt_point_e point;
+    halt_point_e probe_point;
+    int          trip_cycle;
+    int          pulse_cycles;
+    int          hold_cycles;
+    int          end_cycle;
+    int          repulse_cycle;
+    int          repulse_cycles;
+    int          low_cycles;
+    pc_t         illegal_pc;
+    pc_t         held_address;
+    string       where;
+    halt_sticky = 1'b0;
+    foreach (point_hits[kind]) point_hits[kind] = 0;
+    for (int trial = 0; trial < HALT_RELEASE_TRIALS; trial++) begin
+      point = halt_point_e'(trial % HALT_POINT_KINDS);
+      candidates = {};
+      for (int attempt = 0; attempt < HALT_PROBE_TRIES && candidates.size() == 0; attempt++) begin
+        assert_reset($urandom_range(9));
+        plan_defaults();
+        for (int i = 0; i < TRACE_LEN; i++) begin
+          plan_not_empty[i] = $urandom_range(PERCENT - 1) < 70;
+          plan_credit[i]    = $urandom_range(PERCENT - 1) < 70;
+        end
+        gen_closed_program(30, 40, 30, starts);
+        release_reset($urandom_range(1, 3));
+        run_to_cycle(HALT_PROBE_CYCLES);
+        for (int c = 0; c < HALT_PROBE_CYCLES; c++) begin
+          probe_point = tr_point[c];
+          // An illegal opcode goes where a legal one sits in its opcode phase.
+          if (point == POINT_ILLEGAL) begin
+            if (probe_point inside {POINT_ONE_BYTE, POINT_TWO_BYTE_OPCODE, POINT_BRANCH_OPCODE,
+                                    POINT_STALL}) begin
+              candidates.push_back(c);
+            end
+          end else if (probe_point == point) begin
+            candidates.push_back(c);
+          end
+        end
+      end
+      if (candidates.size() == 0) begin
+        report_error(
+            $sformatf(
+            "halt_release: no %s point in %0d probe programs", point.name(), HALT_PROBE_TRIES));
+        continue;
+      end
+      trip_cycle = candidates[$urandom_range(candidates.size()-1)];
+      if (point == POINT_ILLEGAL) begin
+        // The illegal byte trips at the first visit of its address: the probe
+        // run is the same up to then.
+        illegal_pc = tr_x_pc[trip_cycle];
+        for (int c = 0; c <= trip_cycle; c++) begin
+          if (tr_point[c] != POINT_IDLE && tr_point[c] != POINT_OPERAND &&
+              tr_x_pc[c] == illegal_pc) begin
+            trip_cycle = c;
+            break;
+          end
+        end
+        code_mem[illegal_pc] = random_illegal_opcode();
+        // illegal_opcode_o alone raises halt_i, for as long as the unit
+        // decodes the byte: one cycle.
+        pulse_cycles = 1;
+        illegal_cycles = '{trip_cycle};
+      end else begin
+        pulse_cycles = ($urandom_range(1) == 0) ? 1 : $urandom_range(2, HALT_PULSE_MAX);
+        for (int c = trip_cycle; c < trip_cycle + pulse_cycles; c++) plan_trip[c] = 1'b1;
+        illegal_cycles = {};
+      end
+      hold_cycles = $urandom_range(HALT_HOLD_MIN, HALT_HOLD_MAX);
+      end_cycle = trip_cycle + pulse_cycles + hold_cycles;
+      // Half the trials raise halt_i once more while halted, which must
+      // change nothing.
+      repulse_cycle = NO_CYCLE;
+      repulse_cycles = 0;
+      if ($urandom_range(1) == 0) begin
+        repulse_cycle =
+            $urandom_range(trip_cycle + pulse_cycles + 1, end_cycle - HALT_PULSE_MAX - 1);
+        repulse_cycles = $urandom_range(1, HALT_PULSE_MAX);
+        for (int c = repulse_cycle; c < repulse_cycle + repulse_cycles; c++) plan_trip[c] = 1'b1;
+      end
+      where = $sformatf("halt_release %s at %0d", point.name(), trip_cycle);
+
+      assert_reset($urandom_range(9));
+      release_reset($urandom_range(1, 3));
+      run_to_cycle(end_cycle + 1);
+      check_value({where, ": kind of point in the trip cycle"}, 32'(tr_point[trip_cycle]),
+                  32'(point));
+      if (tr_point[trip_cycle] == point) point_hits[point]++;
+      check_value({where, ": halt_i in the trip cycle"}, 32'(tr_halt[trip_cycle]), 32'h1);
+      check_value({where, ": halt_i after the pulse"}, 32'(tr_halt[trip_cycle+pulse_cycles]),
+                  32'h0);
+      if (trip_cycle > 0) begin
+        check_value({where, ": psen_n_o in the trip cycle"}, 32'(tr_psen_n[trip_cycle]), 32'h0);
+      end
+      held_address = tr_addr[trip_cycle];
+      low_cycles   = 0;
+      for (int c = trip_cycle; c <= end_cycle; c++) begin
+        check_value($sformatf("%s: retire_o in cycle %0d", where, c), 32'(tr_retire[c]), 32'h0);
+        check_value($sformatf("%s: pop_o in cycle %0d", where, c), 32'(tr_pop[c]), 32'h0);
+        check_value($sformatf("%s: push_o in cycle %0d", where, c), 32'(tr_push[c]), 32'h0);
+        if (c > trip_cycle) begin
+          check_value($sformatf("%s: psen_n_o in cycle %0d", where, c), 32'(tr_psen_n[c]), 32'h1);
+          check_value($sformatf("%s: address_o in cycle %0d", where, c), 32'(tr_addr[c]),
+                      32'(held_address));
+          if (!tr_halt[c]) low_cycles++;
+        end
+      end
+      expect_strobe_cycles(where, "illegal_opcode_o", end_cycle + 1, illegal_cycles);
+      // The release really happened: halt_i was low for most of the window.
+      check_count++;
+      if (low_cycles < hold_cycles - repulse_cycles) begin
+        report_error(
+            $sformatf(
+            "%s: halt_i low in only %0d of %0d cycles", where, low_cycles, end_cycle - trip_cycle));
+      end
+      $display("%s: halt_i high %0d cycle(s), then %0d cycle(s) from cycle %0d; held at %02h",
+               where, pulse_cycles, repulse_cycles, repulse_cycle, held_address);
+      $display("%s: halt_i low in %0d of the %0d cycles after the trip cycle", where, low_cycles,
+               end_cycle - trip_cycle);
+
+      assert_reset($urandom_range(9));
+      check_first_fetch({where, ", then reset"}, $urandom_range(1, 3));
+    end
+    halt_sticky = 1'b1;
+    foreach (point_hits[kind]) begin
+      point = halt_point_e'(kind);
+      $display("halt_release: %0d trial(s) halted at a %s point", point_hits[kind], point.name());
+      check_count++;
+      if (point_hits[kind] == 0) begin
+        report_error($sformatf("halt_release: no %s point", point.name()));
+      end
+    end
+  endtask
+
   // Reset asserted while a pop or a push is stalled; afterwards the first
   // fetch runs as after any reset.
   task automatic test_reset_mid_stall();
@@ -1024,6 +1215,7 @@ module tb_glint_fetch_ctrl;
     stat_illegal = 0;
     stat_halt_cycles = 0;
     checks_on = 1'b0;
+    halt_sticky = 1'b1;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "all";
     $display("+SEED=%0d", seed);
@@ -1053,6 +1245,7 @@ module tb_glint_fetch_ctrl;
       "stall": test_stall();
       "illegal_each": test_illegal_each();
       "halt": test_halt();
+      "halt_release": test_halt_release();
       "reset_mid_stall": test_reset_mid_stall();
       "random": test_random();
       "all": begin
@@ -1064,6 +1257,7 @@ module tb_glint_fetch_ctrl;
         test_stall();
         test_illegal_each();
         test_halt();
+        test_halt_release();
         test_reset_mid_stall();
         test_random();
       end
