@@ -238,7 +238,6 @@ glint_fetch_ctrl
 ``tb_glint_fetch_ctrl``: a code-store array, flop-driven Z, stall and trip
 inputs, a supervisor-style halt, and a cycle model of the specification's
 pipeline compared with the unit every cycle. ``+TEST=all`` runs every test.
-Not yet in a regression list.
 
 ===================  =========================================================
 test                 what it shows
@@ -258,6 +257,12 @@ illegal_each         each of the 201 illegal opcodes trips in its opcode phase
                      and never retires; the same value as an operand does not
 halt                 a trip from another cause in cycle t: no retire and no
                      fetch from t on, ``psen_n_o`` high from t + 1
+halt_release         ``halt_i`` high for one or more cycles at each kind of
+                     point (idle, one-byte, opcode phase of a two-byte
+                     instruction and of a branch, operand phase, stall, the
+                     unit's own illegal opcode), then low: halted until
+                     reset, no retire, pop or push, ``psen_n_o`` high,
+                     ``address_o`` held; after reset the first fetch from 00h
 reset_mid_stall      reset while a pop or a push is stalled; the first fetch
                      then runs as after any reset
 random               random closed programs, stall inputs and Z, occasional
