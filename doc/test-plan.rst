@@ -118,11 +118,9 @@ list            bench                builds (parameters)
                                      top_wdog64 (4, 4, 64)
 ``tb_lib``      tb_glint_tb_lib      tb_lib (4, 4), tb_lib_3_1 (3, 1)
 ``gate``        tb_glint_gate        gate_rtl (default parameters)
+``unit_b``      tb_glint_fetch_ctrl  fetch_ctrl (no parameters)
+``unit_b``      tb_glint_datapath    datapath (no parameters)
 ==============  ===================  =============================================
-
-The benches of glint_fetch_ctrl and glint_datapath (``tests/unit/fetch_ctrl``
-and ``tests/unit/datapath``) exist but are in no list yet, so ``make test``
-does not run them.
 
 Unit tests
 ==========
@@ -216,7 +214,7 @@ glint_datapath
 
 ``tb_glint_datapath`` with its own decoder of the table
 (``tb_glint_ref_decode_pkg``) and an independent model. ``+TEST=all`` runs
-every test. Not yet in a regression list.
+every test.
 
 ==================  ==========================================================
 test                what it shows
