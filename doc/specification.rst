@@ -660,13 +660,13 @@ the clock.
 Targets
 =======
 
-The requirements' figures beside the design point. Measured in test, none
-counting channel waits. The measured column is filled by the integrator from
-the figures that ``make test`` prints for a release; it is empty until then.
+The requirements' figures beside the design point, each measured in test,
+none counting channel waits. The README gives the figures measured on the
+current design.
 
-====================  ===========================  ============  ================================  ========
-figure                requirement                  design point  measured by                       measured
-====================  ===========================  ============  ================================  ========
+====================  ===========================  ============  ================================
+figure                requirement                  design point  measured by
+====================  ===========================  ============  ================================
 one-byte instruction  1 clock                      1 clock       ``make test``: instr_timing
 two-byte instruction  2 clocks                     2 clocks      ``make test``: instr_timing
 taken SJMP / JZ       at most 3 clocks             2 clocks      ``make test``: instr_timing
@@ -675,7 +675,7 @@ scan, 48 / 8 / 4      at most 76 cycles (1.52 µs)  72 cycles     ``make test``:
                                                    (1.44 µs)
 stalled pop resumes   on the clock after the flit  cycle k+1     ``make test``: stall_pop_resume,
                                                                  pop_stall_credit_return
-====================  ===========================  ============  ================================  ========
+====================  ===========================  ============  ================================
 
 The scan is 48 one-byte instructions, 8 two-byte instructions and 4 taken
 branches: 48 + 16 + 8 = 72 clocks at the design point. Its cycle count is the
