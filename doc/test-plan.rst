@@ -24,12 +24,16 @@ with the run's seed), prints its seed and its measured figures, and ends with
 Environment
 ===========
 
-``tests/common/`` holds what the top-level tests and the library self-test
-share; ``tests/top/`` holds the top-level bench and its monitors.
+``tests/common/`` holds what the benches share; ``tests/top/`` holds the
+top-level bench and its monitors.
 
 ==========================  ================================================
 piece                       what it does
 ==========================  ================================================
+``glint_bench_pkg``         the unit benches' checker (error and check
+                            counts, the pass rule: no error and at least one
+                            check, the per-cycle watchdog) and the cycle
+                            watchdog task
 ``glint_tb_pkg``            classes ``glint_program`` (program emitter),
                             ``glint_ref_model`` (instruction-set model) and
                             ``glint_prog_gen`` (random legal programs)

@@ -402,75 +402,50 @@ module tb_glint_solver
     end
   endtask
 
-  // Waits for the retire strobe of the instruction at addr; returns its cycle.
-  task automatic wait_retire_at(input bit [7:0] addr, input int unsigned limit,
-                                output int unsigned cycle);
-    int unsigned waited;
-    waited = 0;
-    cycle  = 0;
-    forever begin
-      tick();
-      if (u_dut.retire === 1'b1 && u_dut.retire_pc === addr) begin
-        cycle = cur_cycle;
-        return;
-      end
-      waited++;
-      if (waited > limit) begin
-        report_error($sformatf("no retire at %h within %0d cycles", addr, limit));
-        return;
-      end
-    end
-  endtask
+  // What wait_event waits for: a port strobe, or the retire strobe of the
+  // instruction at a given address.
+  typedef enum int {
+    EVENT_RETIRE_AT,
+    EVENT_IN_VALID,
+    EVENT_OUT_VALID,
+    EVENT_OUT_CREDIT
+  } wait_event_e;
 
-  task automatic wait_in_valid(input int unsigned limit, output int unsigned cycle);
-    int unsigned waited;
-    waited = 0;
-    cycle  = 0;
-    forever begin
-      tick();
-      if (in_valid === 1'b1) begin
-        cycle = cur_cycle;
-        return;
-      end
-      waited++;
-      if (waited > limit) begin
-        report_error($sformatf("no input flit within %0d cycles", limit));
-        return;
-      end
-    end
-  endtask
+  function automatic bit event_seen(input wait_event_e kind, input bit [7:0] addr);
+    case (kind)
+      EVENT_RETIRE_AT: return u_dut.retire === 1'b1 && u_dut.retire_pc === addr;
+      EVENT_IN_VALID: return in_valid === 1'b1;
+      EVENT_OUT_VALID: return out_valid === 1'b1;
+      default: return out_credit === 1'b1;
+    endcase
+  endfunction
 
-  task automatic wait_out_valid(input int unsigned limit, output int unsigned cycle);
-    int unsigned waited;
-    waited = 0;
-    cycle  = 0;
-    forever begin
-      tick();
-      if (out_valid === 1'b1) begin
-        cycle = cur_cycle;
-        return;
-      end
-      waited++;
-      if (waited > limit) begin
-        report_error($sformatf("no output flit within %0d cycles", limit));
-        return;
-      end
-    end
-  endtask
+  function automatic string event_name(input wait_event_e kind, input bit [7:0] addr);
+    case (kind)
+      EVENT_RETIRE_AT: return $sformatf("retire at %h", addr);
+      EVENT_IN_VALID: return "input flit";
+      EVENT_OUT_VALID: return "output flit";
+      default: return "output credit";
+    endcase
+  endfunction
 
-  task automatic wait_out_credit(input int unsigned limit, output int unsigned cycle);
+  // Waits for the event, cycle by cycle, and returns the cycle it came in; an
+  // error (and cycle 0) when it has not come within limit cycles. addr is the
+  // instruction address of EVENT_RETIRE_AT.
+  task automatic wait_event(input wait_event_e kind, input int unsigned limit,
+                            output int unsigned cycle, input bit [7:0] addr = '0);
     int unsigned waited;
     waited = 0;
     cycle  = 0;
     forever begin
       tick();
-      if (out_credit === 1'b1) begin
+      if (event_seen(kind, addr)) begin
         cycle = cur_cycle;
         return;
       end
       waited++;
       if (waited > limit) begin
-        report_error($sformatf("no output credit within %0d cycles", limit));
+        report_error($sformatf("no %s within %0d cycles", event_name(kind, addr), limit));
         return;
       end
     end
@@ -738,7 +713,7 @@ module tb_glint_solver
     u_sender.set_gaps(0, 2);
     start_program(prog);
     repeat (5) u_sender.send(8'($urandom));
-    wait_retire_at(8'(prog.label_addr("done")), 3000, done_cycle);
+    wait_event(EVENT_RETIRE_AT, 3000, done_cycle, 8'(prog.label_addr("done")));
     tick(8);
 
     num_pops = 0;
@@ -1155,7 +1130,7 @@ module tb_glint_solver
         report_error($sformatf("stalled at %h, not on a pop", pop_pc));
       end
       u_sender.send(8'($urandom));
-      wait_in_valid(20, flit_cycle);
+      wait_event(EVENT_IN_VALID, 20, flit_cycle);
       expect_bit($sformatf("stall in cycle %0d, the flit's cycle", flit_cycle), u_dut.stall, 1'b1);
       expect_bit("retire in the flit's cycle", u_dut.retire, 1'b0);
       tick();
@@ -1197,7 +1172,7 @@ module tb_glint_solver
                      ));
       end
       u_receiver.withhold(1'b0);
-      wait_out_credit(40, credit_cycle);
+      wait_event(EVENT_OUT_CREDIT, 40, credit_cycle);
       expect_bit($sformatf("stall in cycle %0d, the credit's cycle", credit_cycle), u_dut.stall,
                  1'b1);
       expect_bit("retire in the credit's cycle", u_dut.retire, 1'b0);
@@ -1321,7 +1296,7 @@ module tb_glint_solver
   task automatic check_addc_result(input glint_program prog, input string at,
                                    input bit [7:0] acc_exp, input bit z_exp);
     int unsigned cycle;
-    wait_retire_at(8'(prog.label_addr(at)), 200, cycle);
+    wait_event(EVENT_RETIRE_AT, 200, cycle, 8'(prog.label_addr(at)));
     tick();
     expect_byte($sformatf("ACC in cycle %0d, after ADDC at %s", cycle + 1, at), u_dut.acc, acc_exp);
     expect_bit($sformatf("C in cycle %0d, after ADDC at %s", cycle + 1, at), u_dut.carry, 1'b1);
@@ -1492,7 +1467,7 @@ module tb_glint_solver
       end
       u_sender.send(8'($urandom));
       u_sender.send(8'($urandom));
-      wait_in_valid(20, flit_cycle);
+      wait_event(EVENT_IN_VALID, 20, flit_cycle);
       expect_bit($sformatf("stall in cycle %0d, the flit's cycle", flit_cycle), u_dut.stall, 1'b1);
       tick();
       expect_bit($sformatf("retire in cycle %0d, after the flit", flit_cycle + 1), u_dut.retire,
@@ -1802,7 +1777,7 @@ module tb_glint_solver
     expect_bit("fail_safe_o with the buffer full", fail_safe, 1'b0);
     u_sender.violate_next();
     u_sender.send(8'hEE);
-    wait_in_valid(20, violation_cycle);
+    wait_event(EVENT_IN_VALID, 20, violation_cycle);
     if (sender_credits != 0) report_error("the flit had a credit");
     check_trip_at(violation_cycle, TRIP_IN_OVERFLOW);
     expect_event("cp_buffer_full");
@@ -1861,7 +1836,7 @@ module tb_glint_solver
     start_program(prog);
     tick(10);
     u_receiver.extra_credit();
-    wait_out_credit(10, excess_credit_cycle);
+    wait_event(EVENT_OUT_CREDIT, 10, excess_credit_cycle);
     if (out_credits != OUT_CREDITS) report_error("credits not all in hand");
     check_trip_at(excess_credit_cycle, TRIP_OUT_CREDIT_OVERFLOW);
 
@@ -1873,13 +1848,13 @@ module tb_glint_solver
     tick(20);
     if (out_credits != OUT_CREDITS - 1) report_error("the pushed flit's credit came back");
     u_receiver.extra_credit();
-    wait_out_credit(10, excess_credit_cycle);
+    wait_event(EVENT_OUT_CREDIT, 10, excess_credit_cycle);
     for (int unsigned c = 0; c < 20; c++) begin
       tick();
       expect_bit("fail_safe_o after a legal extra credit", fail_safe, 1'b0);
     end
     u_receiver.extra_credit();
-    wait_out_credit(10, excess_credit_cycle);
+    wait_event(EVENT_OUT_CREDIT, 10, excess_credit_cycle);
     check_trip_at(excess_credit_cycle, TRIP_OUT_CREDIT_OVERFLOW);
     u_receiver.withhold(1'b0);
 
@@ -1891,7 +1866,7 @@ module tb_glint_solver
     u_sender.send(8'h24);
     tick(2);
     u_receiver.extra_credit();
-    wait_out_credit(10, excess_credit_cycle);
+    wait_event(EVENT_OUT_CREDIT, 10, excess_credit_cycle);
     if (out_credits != OUT_CREDITS || !op_pushes(code_image[ref_model.get_pc()])) begin
       report_error($sformatf(
                    "excess credit with %0d credits, model at %h", out_credits, ref_model.get_pc()));
@@ -1936,7 +1911,7 @@ module tb_glint_solver
     end
     wait_cycle(out_at - latency);
     u_sender.send(8'($urandom));
-    wait_out_valid(out_at + 10, seen_cycle);
+    wait_event(EVENT_OUT_VALID, out_at + 10, seen_cycle);
     if (seen_cycle != out_at) begin
       report_error($sformatf("flit placed in cycle %0d, wanted %0d", seen_cycle, out_at));
     end
@@ -1969,8 +1944,8 @@ module tb_glint_solver
     wait_cycle(WDOG_FIRST_SEND);
     call_cycle = cur_cycle;
     u_sender.send(8'($urandom));
-    wait_in_valid(20, first_in_cycle);
-    wait_out_valid(20, first_out_cycle);
+    wait_event(EVENT_IN_VALID, 20, first_in_cycle);
+    wait_event(EVENT_OUT_VALID, 20, first_out_cycle);
     latency = first_out_cycle - call_cycle;
     $display("watchdog: send() in cycle %0d, input flit in %0d, output flit in %0d", call_cycle,
              first_in_cycle, first_out_cycle);

@@ -1,2 +1,3 @@
+tests/common/glint_bench_pkg.sv
 tests/unit/datapath/tb_glint_ref_decode_pkg.sv
 tests/unit/datapath/tb_glint_datapath.sv

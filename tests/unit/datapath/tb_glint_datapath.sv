@@ -5,6 +5,7 @@
 module tb_glint_datapath;
   import glint_pkg::*;
   import tb_glint_ref_decode_pkg::*;
+  import glint_bench_pkg::run_cycle_watchdog;
 
   localparam time CLK_HALF_PERIOD = 5ns;
   localparam int unsigned WATCHDOG_LIMIT = 400_000;
@@ -67,18 +68,7 @@ module tb_glint_datapath;
   end
 
   // Cycle watchdog: a hung or runaway test fails.
-  initial begin
-    cycle_count = 0;
-    forever begin
-      @(posedge clk_i);
-      cycle_count++;
-      if (cycle_count >= WATCHDOG_LIMIT) begin
-        $display("ERROR: watchdog: %0d cycles without completion", cycle_count);
-        $display("TEST FAILED");
-        $fatal(1, "cycle watchdog expired");
-      end
-    end
-  end
+  initial run_cycle_watchdog(clk_i, cycle_count, WATCHDOG_LIMIT);
 
   // Z means ACC is zero in every cycle, not only after a retirement; checked
   // away from the edges, once the outputs have settled.

@@ -1,2 +1,3 @@
+tests/common/glint_bench_pkg.sv
 tests/unit/datapath/tb_glint_ref_decode_pkg.sv
 tests/unit/fetch_ctrl/tb_glint_fetch_ctrl.sv

@@ -4,6 +4,7 @@
 module tb_glint_fetch_ctrl;
   import glint_pkg::*;
   import tb_glint_ref_decode_pkg::*;
+  import glint_bench_pkg::run_cycle_watchdog;
 
   localparam time CLK_HALF_PERIOD = 5ns;
   localparam int unsigned CODE_BYTES = 256;
@@ -219,18 +220,7 @@ module tb_glint_fetch_ctrl;
   end
 
   // Cycle watchdog: a hung or runaway test fails.
-  initial begin
-    clock_count = 0;
-    forever begin
-      @(posedge clk_i);
-      clock_count++;
-      if (clock_count >= WATCHDOG_LIMIT) begin
-        $display("ERROR: watchdog: %0d cycles without completion", clock_count);
-        $display("TEST FAILED");
-        $fatal(1, "cycle watchdog expired");
-      end
-    end
-  end
+  initial run_cycle_watchdog(clk_i, clock_count, WATCHDOG_LIMIT);
 
   task automatic check_value(input string what, input logic [31:0] got,
                              input logic [31:0] expected);
@@ -1264,8 +1254,9 @@ module tb_glint_fetch_ctrl;
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
     if (check_count == 0) report_error("no check ran");
-    $display("checks %0d; retired %0d (two-byte %0d), stall cycles %0d, pops %0d, pushes %0d",
-             check_count, stat_retire, stat_two_byte, stat_stall, stat_pop, stat_push);
+    $display(
+        "%0d clock cycles; checks %0d; retired %0d (two-byte %0d), stall cycles %0d, pops %0d, pushes %0d",
+        clock_count, check_count, stat_retire, stat_two_byte, stat_stall, stat_pop, stat_push);
     $display("taken SJMP %0d, taken JZ %0d, not-taken JZ %0d, illegal trips %0d, halted cycles %0d",
              stat_taken_sjmp, stat_taken_jz, stat_not_taken_jz, stat_illegal, stat_halt_cycles);
     if (error_count == 0) begin

@@ -1,1 +1,2 @@
+tests/common/glint_bench_pkg.sv
 tests/unit/in_port/tb_glint_in_port.sv

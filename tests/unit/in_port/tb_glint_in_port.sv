@@ -4,6 +4,7 @@
 // specification's input channel rules.
 module tb_glint_in_port;
   import glint_pkg::*;
+  import glint_bench_pkg::*;
 
   parameter int unsigned IN_CREDITS = 4;
 
@@ -16,7 +17,6 @@ module tb_glint_in_port;
   localparam int unsigned PHASE_CYCLES = 300;
   localparam int unsigned RESET_ODDS = 700;
   localparam int unsigned MAX_RESET_CYCLES = 3;
-  localparam int unsigned PERCENT_MAX = 99;
   localparam int unsigned VIOLATE_PERCENT_MAX = 5;
   localparam int unsigned DIRECTED_ROUNDS = 12;
   localparam int unsigned DIRECTED_CYCLES = 400;
@@ -70,10 +70,6 @@ module tb_glint_in_port;
   int unsigned observed_occupancy;
 
   int unsigned cycle_index;  // cycles since the last reset release
-  int unsigned checked_cycle;  // the cycle of the latest mid-cycle check
-  int unsigned total_cycles;
-  int unsigned error_count;
-  int unsigned check_count;
   int unsigned seen_overflow;
   int unsigned seen_write_pop;
   int unsigned seen_full;
@@ -86,40 +82,15 @@ module tb_glint_in_port;
     forever #(CLK_HALF_PERIOD) clk = ~clk;
   end
 
-  function automatic void finish_test();
-    if (error_count == 0 && check_count != 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "tb_glint_in_port: %0d errors", error_count);
-    end
-  endfunction
+  // Counts, error messages and the pass rule; built first thing in the
+  // test's initial block.
+  glint_bench_checker checks;
 
-  function automatic void report_error(string what);
-    string reset_note;
-    reset_note = rst_n ? "" : " in reset";
-    error_count++;
-    $display("ERROR cycle %0d%s (time %0t): %s", checked_cycle, reset_note, $time, what);
-    if (error_count >= MAX_ERRORS) finish_test();
-  endfunction
-
-  function automatic void check_bit(string name, logic actual, logic expected);
-    check_count++;
-    if (actual !== expected) begin
-      report_error($sformatf("%s is %b, expected %b", name, actual, expected));
-    end
-  endfunction
-
-  function automatic void check_byte(string name, data_t actual, data_t expected);
-    check_count++;
-    if (actual !== expected) begin
-      report_error($sformatf("%s is %h, expected %h", name, actual, expected));
-    end
-  endfunction
-
-  function automatic logic chance(int unsigned percent);
-    return $urandom_range(PERCENT_MAX, 0) < percent;
+  // rst_n changes only here, together with the checker's copy, so that an
+  // error message reported in any process says whether it came in reset.
+  function automatic void drive_reset(logic level);
+    rst_n = level;
+    checks.reset_n = level;
   endfunction
 
   function automatic int unsigned model_occupancy();
@@ -136,16 +107,17 @@ module tb_glint_in_port;
   endfunction
 
   function automatic void check_invariant();
-    check_count++;
+    checks.check_count++;
     if (observed_occupancy + observed_sender_credits + int'(in_credit) != IN_CREDITS) begin
-      report_error($sformatf(
-                   "occupancy %0d + sender credits %0d + in_credit_o %b differs from IN_CREDITS",
-                   observed_occupancy,
-                   observed_sender_credits,
-                   in_credit
-                   ));
+      checks.report_error($sformatf(
+                          "occupancy %0d + sender credits %0d + in_credit_o %b differs from IN_CREDITS",
+                          observed_occupancy,
+                          observed_sender_credits,
+                          in_credit
+                          ));
     end
-    check_bit("not_empty_o against the observed occupancy", not_empty, observed_occupancy != 0);
+    checks.check_bit("not_empty_o against the observed occupancy", not_empty,
+                     observed_occupancy != 0);
   endfunction
 
   // The sender spends a credit per flit it sends while holding one; the
@@ -160,12 +132,13 @@ module tb_glint_in_port;
   function automatic void check_outputs();
     logic expect_overflow;
     expect_overflow = rst_n && in_valid && (model_sender_credits == 0);
-    check_bit("in_credit_o", in_credit, model_credit_pulse);
-    check_bit("not_empty_o", not_empty, model_occupancy() != 0);
-    if (model_occupancy() != 0) check_byte("head_data_o", head_data, model_buffer[0]);
-    check_bit("overflow_o", overflow, expect_overflow);
+    checks.check_bit("in_credit_o", in_credit, model_credit_pulse);
+    checks.check_bit("not_empty_o", not_empty, model_occupancy() != 0);
+    if (model_occupancy() != 0) checks.check_byte("head_data_o", head_data, model_buffer[0]);
+    checks.check_bit("overflow_o", overflow, expect_overflow);
     if (model_occupancy() + model_sender_credits + int'(model_credit_pulse) != IN_CREDITS) begin
-      report_error("model: occupancy + sender credits + credit pulse differs from IN_CREDITS");
+      checks.report_error(
+          "model: occupancy + sender credits + credit pulse differs from IN_CREDITS");
     end
   endfunction
 
@@ -175,7 +148,7 @@ module tb_glint_in_port;
   function automatic void model_step();
     logic write;
     write = in_valid && (model_sender_credits != 0);
-    if (pop && model_occupancy() == 0) report_error("bench drove pop_i on an empty buffer");
+    if (pop && model_occupancy() == 0) checks.report_error("bench drove pop_i on an empty buffer");
     if (in_valid && !write) seen_overflow++;
     if (in_valid && !write && model_credit_pulse) seen_credit_cycle_overflow++;
     if (write && pop) seen_write_pop++;
@@ -193,17 +166,10 @@ module tb_glint_in_port;
   // Checks at mid-cycle, when inputs and combinational outputs are settled;
   // the model then takes the edge that ends the cycle.
   initial begin
-    total_cycles  = 0;
-    cycle_index   = 0;
-    checked_cycle = 0;
+    cycle_index = 0;
     forever begin
       @(negedge clk);
-      checked_cycle = cycle_index;
-      total_cycles++;
-      if (total_cycles > MAX_CYCLES) begin
-        report_error("cycle watchdog expired");
-        finish_test();
-      end
+      checks.start_cycle(cycle_index);
       if (!rst_n) begin
         model_reset();
         check_outputs();
@@ -240,13 +206,13 @@ module tb_glint_in_port;
   task automatic apply_reset(int unsigned reset_cycles);
     pop = 1'b0;
     repeat ($urandom_range(MAX_RESET_SKEW, 0)) #(DRIVE_DELAY);
-    rst_n = 1'b0;
+    drive_reset(1'b0);
     repeat (reset_cycles) begin
       in_valid = 1'($urandom);
       in_data  = data_t'($urandom);
       next_cycle();
     end
-    rst_n = 1'b1;
+    drive_reset(1'b1);
     idle_inputs();
   endtask
 
@@ -266,21 +232,21 @@ module tb_glint_in_port;
       send_flit(value);
       sent.push_back(value);
       settle();
-      check_bit("overflow_o while the sender holds credits", overflow, 1'b0);
+      checks.check_bit("overflow_o while the sender holds credits", overflow, 1'b0);
       next_cycle();
     end
     send_flit(~sent[0]);
     settle();
-    check_bit("overflow_o with zero sender credits", overflow, 1'b1);
-    check_bit("not_empty_o with a full buffer", not_empty, 1'b1);
+    checks.check_bit("overflow_o with zero sender credits", overflow, 1'b1);
+    checks.check_bit("not_empty_o with a full buffer", not_empty, 1'b1);
     next_cycle();
     idle_inputs();
     settle();
-    check_bit("overflow_o without a flit", overflow, 1'b0);
+    checks.check_bit("overflow_o without a flit", overflow, 1'b0);
     next_cycle();
     pop = 1'b1;
     settle();
-    check_byte("head_data_o after the overflow", head_data, sent[0]);
+    checks.check_byte("head_data_o after the overflow", head_data, sent[0]);
     next_cycle();
     void'(sent.pop_front());
     // Pulse cycle: the freed credit may be spent only from the next cycle.
@@ -288,28 +254,28 @@ module tb_glint_in_port;
     value = data_t'($urandom);
     send_flit(value);
     settle();
-    check_bit("in_credit_o after the pop", in_credit, 1'b1);
-    check_bit("overflow_o in the credit pulse cycle", overflow, 1'b1);
+    checks.check_bit("in_credit_o after the pop", in_credit, 1'b1);
+    checks.check_bit("overflow_o in the credit pulse cycle", overflow, 1'b1);
     next_cycle();
     value = data_t'($urandom);
     send_flit(value);
     sent.push_back(value);
     settle();
-    check_bit("in_credit_o two cycles after the pop", in_credit, 1'b0);
-    check_bit("overflow_o with the returned credit", overflow, 1'b0);
+    checks.check_bit("in_credit_o two cycles after the pop", in_credit, 1'b0);
+    checks.check_bit("overflow_o with the returned credit", overflow, 1'b0);
     next_cycle();
     idle_inputs();
     while (sent.size() != 0) begin
       pop = 1'b1;
       settle();
-      check_bit("not_empty_o while draining", not_empty, 1'b1);
-      check_byte("head_data_o while draining", head_data, sent[0]);
+      checks.check_bit("not_empty_o while draining", not_empty, 1'b1);
+      checks.check_byte("head_data_o while draining", head_data, sent[0]);
       void'(sent.pop_front());
       next_cycle();
     end
     pop = 1'b0;
     settle();
-    check_bit("not_empty_o after the drain", not_empty, 1'b0);
+    checks.check_bit("not_empty_o after the drain", not_empty, 1'b0);
     next_cycle();
   endtask
 
@@ -323,7 +289,7 @@ module tb_glint_in_port;
       in_valid = (model_sender_credits != 0) && chance(DIRECTED_SEND_PERCENT);
       pop      = (model_occupancy() != 0) && chance(COIN_PERCENT);
       settle();
-      check_bit("in_credit_o one cycle after a pop", in_credit, popped_last_cycle);
+      checks.check_bit("in_credit_o one cycle after a pop", in_credit, popped_last_cycle);
       popped_last_cycle = pop;
       next_cycle();
     end
@@ -351,14 +317,15 @@ module tb_glint_in_port;
       accepted = in_valid && (model_sender_credits != 0);
       settle();
       if (pop) begin
-        check_byte("head_data_o in a write and pop cycle", head_data, expected[0]);
+        checks.check_byte("head_data_o in a write and pop cycle", head_data, expected[0]);
         void'(expected.pop_front());
       end
       if (accepted) expected.push_back(value);
       next_cycle();
     end
     idle_inputs();
-    if (IN_CREDITS > 1 && seen_write_pop == 0) report_error("no write and pop cycle was reached");
+    if (IN_CREDITS > 1 && seen_write_pop == 0)
+      checks.report_error("no write and pop cycle was reached");
   endtask
 
   // Fill to IN_CREDITS and drain by different amounts, so that the indices
@@ -378,14 +345,14 @@ module tb_glint_in_port;
       end
       idle_inputs();
       settle();
-      check_bit("not_empty_o with a full buffer", not_empty, 1'b1);
-      check_byte("head_data_o with a full buffer", head_data, expected[0]);
+      checks.check_bit("not_empty_o with a full buffer", not_empty, 1'b1);
+      checks.check_byte("head_data_o with a full buffer", head_data, expected[0]);
       next_cycle();
       drain_count = $urandom_range(IN_CREDITS, 1);
       for (int unsigned index = 0; index < drain_count; index++) begin
         pop = 1'b1;
         settle();
-        check_byte("head_data_o while draining", head_data, expected[0]);
+        checks.check_byte("head_data_o while draining", head_data, expected[0]);
         void'(expected.pop_front());
         next_cycle();
         pop = 1'b0;
@@ -396,15 +363,15 @@ module tb_glint_in_port;
     while (expected.size() != 0) begin
       pop = 1'b1;
       settle();
-      check_byte("head_data_o in the final drain", head_data, expected[0]);
+      checks.check_byte("head_data_o in the final drain", head_data, expected[0]);
       void'(expected.pop_front());
       next_cycle();
     end
     idle_inputs();
     settle();
-    check_bit("not_empty_o after the final drain", not_empty, 1'b0);
+    checks.check_bit("not_empty_o after the final drain", not_empty, 1'b0);
     next_cycle();
-    if (seen_full < DIRECTED_ROUNDS) report_error("buffer full was not reached every round");
+    if (seen_full < DIRECTED_ROUNDS) checks.report_error("buffer full was not reached every round");
   endtask
 
   // Reset with flits buffered and a credit pulse owed: buffer empty, pulse
@@ -423,42 +390,42 @@ module tb_glint_in_port;
       next_cycle();
       pop = 1'b0;
       repeat ($urandom_range(MAX_RESET_SKEW, 0)) #(DRIVE_DELAY);
-      rst_n = 1'b0;
+      drive_reset(1'b0);
       in_valid = 1'b1;
       settle();
-      check_bit("not_empty_o in reset", not_empty, 1'b0);
-      check_bit("in_credit_o in reset", in_credit, 1'b0);
-      check_bit("overflow_o in reset", overflow, 1'b0);
+      checks.check_bit("not_empty_o in reset", not_empty, 1'b0);
+      checks.check_bit("in_credit_o in reset", in_credit, 1'b0);
+      checks.check_bit("overflow_o in reset", overflow, 1'b0);
       next_cycle();
-      rst_n = 1'b1;
+      drive_reset(1'b1);
       idle_inputs();
       settle();
-      check_bit("not_empty_o after reset", not_empty, 1'b0);
-      check_bit("in_credit_o after reset", in_credit, 1'b0);
+      checks.check_bit("not_empty_o after reset", not_empty, 1'b0);
+      checks.check_bit("in_credit_o after reset", in_credit, 1'b0);
       next_cycle();
       for (int unsigned index = 0; index < IN_CREDITS; index++) begin
         value = data_t'($urandom);
         send_flit(value);
         expected.push_back(value);
         settle();
-        check_bit("overflow_o within the reset credits", overflow, 1'b0);
+        checks.check_bit("overflow_o within the reset credits", overflow, 1'b0);
         next_cycle();
       end
       send_flit(data_t'($urandom));
       settle();
-      check_bit("overflow_o beyond the reset credits", overflow, 1'b1);
+      checks.check_bit("overflow_o beyond the reset credits", overflow, 1'b1);
       next_cycle();
       idle_inputs();
       while (expected.size() != 0) begin
         pop = 1'b1;
         settle();
-        check_byte("head_data_o of a flit sent after reset", head_data, expected[0]);
+        checks.check_byte("head_data_o of a flit sent after reset", head_data, expected[0]);
         void'(expected.pop_front());
         next_cycle();
       end
       pop = 1'b0;
     end
-    if (seen_reset_buffered == 0) report_error("no reset with flits buffered was reached");
+    if (seen_reset_buffered == 0) checks.report_error("no reset with flits buffered was reached");
   endtask
 
   // Random traffic in phases of different send, pop and violation rates,
@@ -485,19 +452,19 @@ module tb_glint_in_port;
     end
     idle_inputs();
     next_cycle();
-    if (seen_overflow == 0) report_error("random traffic reached no overflow");
-    if (seen_full == 0) report_error("random traffic never filled the buffer");
-    if (seen_credit_pulse == 0) report_error("random traffic returned no credit");
+    if (seen_overflow == 0) checks.report_error("random traffic reached no overflow");
+    if (seen_full == 0) checks.report_error("random traffic never filled the buffer");
+    if (seen_credit_pulse == 0) checks.report_error("random traffic returned no credit");
     if (IN_CREDITS > 1 && seen_write_pop == 0)
-      report_error("random traffic had no write and pop cycle");
-    if (seen_reset_buffered == 0) report_error("random traffic had no reset with flits buffered");
+      checks.report_error("random traffic had no write and pop cycle");
+    if (seen_reset_buffered == 0)
+      checks.report_error("random traffic had no reset with flits buffered");
   endtask
 
   initial begin
     string       test_name;
     int unsigned seed;
-    error_count                = 0;
-    check_count                = 0;
+    checks                     = new("tb_glint_in_port", MAX_ERRORS, MAX_CYCLES);
     seen_overflow              = 0;
     seen_write_pop             = 0;
     seen_full                  = 0;
@@ -505,7 +472,7 @@ module tb_glint_in_port;
     seen_reset_buffered        = 0;
     seen_credit_cycle_overflow = 0;
     model_reset();
-    rst_n = 1'b0;
+    drive_reset(1'b0);
     idle_inputs();
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
@@ -519,17 +486,17 @@ module tb_glint_in_port;
       "full": test_full();
       "reset_buffered": test_reset_buffered();
       "random": test_random();
-      default: report_error($sformatf("unknown test %s", test_name));
+      default: checks.report_error($sformatf("unknown test %s", test_name));
     endcase
     if (test_name == "overflow" && seen_credit_cycle_overflow == 0) begin
-      report_error("no overflow in a credit pulse cycle was reached");
+      checks.report_error("no overflow in a credit pulse cycle was reached");
     end
     repeat (2) next_cycle();
     $display("tb_glint_in_port: %0d checks, %0d overflow cycles (%0d in a credit pulse cycle)",
-             check_count, seen_overflow, seen_credit_cycle_overflow);
+             checks.check_count, seen_overflow, seen_credit_cycle_overflow);
     $display("tb_glint_in_port: %0d credit pulses, %0d write and pop cycles, %0d full cycles",
              seen_credit_pulse, seen_write_pop, seen_full);
-    finish_test();
+    checks.finish_test();
   end
 
 endmodule

@@ -1,1 +1,2 @@
+tests/common/glint_bench_pkg.sv
 tests/unit/out_port/tb_glint_out_port.sv

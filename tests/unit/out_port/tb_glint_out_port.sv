@@ -4,6 +4,7 @@
 // specification's output channel rules.
 module tb_glint_out_port;
   import glint_pkg::*;
+  import glint_bench_pkg::*;
 
   parameter int unsigned OUT_CREDITS = 4;
 
@@ -16,7 +17,6 @@ module tb_glint_out_port;
   localparam int unsigned PHASE_CYCLES = 300;
   localparam int unsigned RESET_ODDS = 700;
   localparam int unsigned MAX_RESET_CYCLES = 3;
-  localparam int unsigned PERCENT_MAX = 99;
   localparam int unsigned VIOLATE_PERCENT_MAX = 5;
   localparam int unsigned HALT_PERCENT_MAX = 20;
   localparam int unsigned DIRECTED_CYCLES = 400;
@@ -67,10 +67,6 @@ module tb_glint_out_port;
   data_t       model_data;
 
   int unsigned cycle_index;  // cycles since the last reset release
-  int unsigned checked_cycle;  // the cycle of the latest mid-cycle check
-  int unsigned total_cycles;
-  int unsigned error_count;
-  int unsigned check_count;
   int unsigned seen_push;
   int unsigned seen_halted_push;
   int unsigned seen_overflow;
@@ -84,40 +80,15 @@ module tb_glint_out_port;
     forever #(CLK_HALF_PERIOD) clk = ~clk;
   end
 
-  function automatic void finish_test();
-    if (error_count == 0 && check_count != 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "tb_glint_out_port: %0d errors", error_count);
-    end
-  endfunction
+  // Counts, error messages and the pass rule; built first thing in the
+  // test's initial block.
+  glint_bench_checker checks;
 
-  function automatic void report_error(string what);
-    string reset_note;
-    reset_note = rst_n ? "" : " in reset";
-    error_count++;
-    $display("ERROR cycle %0d%s (time %0t): %s", checked_cycle, reset_note, $time, what);
-    if (error_count >= MAX_ERRORS) finish_test();
-  endfunction
-
-  function automatic void check_bit(string name, logic actual, logic expected);
-    check_count++;
-    if (actual !== expected) begin
-      report_error($sformatf("%s is %b, expected %b", name, actual, expected));
-    end
-  endfunction
-
-  function automatic void check_byte(string name, data_t actual, data_t expected);
-    check_count++;
-    if (actual !== expected) begin
-      report_error($sformatf("%s is %h, expected %h", name, actual, expected));
-    end
-  endfunction
-
-  function automatic logic chance(int unsigned percent);
-    return $urandom_range(PERCENT_MAX, 0) < percent;
+  // rst_n changes only here, together with the checker's copy, so that an
+  // error message reported in any process says whether it came in reset.
+  function automatic void drive_reset(logic level);
+    rst_n = level;
+    checks.reset_n = level;
   endfunction
 
   function automatic void model_reset();
@@ -128,11 +99,11 @@ module tb_glint_out_port;
   endfunction
 
   function automatic void check_outputs();
-    check_bit("out_valid_o", out_valid, model_valid);
-    check_bit("flit_sent_o", flit_sent, model_valid);
-    check_byte("out_data_o", out_data, model_data);
-    check_bit("credit_avail_o", credit_avail, model_credits != 0);
-    check_bit("overflow_o", overflow, out_credit && model_credits == OUT_CREDITS);
+    checks.check_bit("out_valid_o", out_valid, model_valid);
+    checks.check_bit("flit_sent_o", flit_sent, model_valid);
+    checks.check_byte("out_data_o", out_data, model_data);
+    checks.check_bit("credit_avail_o", credit_avail, model_credits != 0);
+    checks.check_bit("overflow_o", overflow, out_credit && model_credits == OUT_CREDITS);
   endfunction
 
   // Credits in hand after the edge: a push that loads the flops uses one and
@@ -148,7 +119,7 @@ module tb_glint_out_port;
   function automatic void model_step();
     logic spend;
     spend = push && !halt;
-    if (push && model_credits == 0) report_error("bench drove push_i without a credit");
+    if (push && model_credits == 0) checks.report_error("bench drove push_i without a credit");
     if (spend) seen_push++;
     if (push && halt) seen_halted_push++;
     if (out_credit && model_credits == OUT_CREDITS) seen_overflow++;
@@ -163,17 +134,10 @@ module tb_glint_out_port;
   // Checks at mid-cycle, when inputs and combinational outputs are settled;
   // the model then takes the edge that ends the cycle.
   initial begin
-    total_cycles  = 0;
-    cycle_index   = 0;
-    checked_cycle = 0;
+    cycle_index = 0;
     forever begin
       @(negedge clk);
-      checked_cycle = cycle_index;
-      total_cycles++;
-      if (total_cycles > MAX_CYCLES) begin
-        report_error("cycle watchdog expired");
-        finish_test();
-      end
+      checks.start_cycle(cycle_index);
       if (!rst_n) begin
         model_reset();
         check_outputs();
@@ -209,12 +173,12 @@ module tb_glint_out_port;
   task automatic apply_reset(int unsigned reset_cycles);
     idle_inputs();
     repeat ($urandom_range(MAX_RESET_SKEW, 0)) #(DRIVE_DELAY);
-    rst_n = 1'b0;
+    drive_reset(1'b0);
     repeat (reset_cycles) begin
       push_data = data_t'($urandom);
       next_cycle();
     end
-    rst_n = 1'b1;
+    drive_reset(1'b1);
   endtask
 
   // out_valid_o and out_data_o one cycle after each push, out_data_o held
@@ -233,8 +197,8 @@ module tb_glint_out_port;
       push_data  = data_t'($urandom);
       out_credit = pushed_last_cycle;
       settle();
-      check_bit("out_valid_o the cycle after a push", out_valid, pushed_last_cycle);
-      check_byte("out_data_o holds the last pushed flit", out_data, last_data);
+      checks.check_bit("out_valid_o the cycle after a push", out_valid, pushed_last_cycle);
+      checks.check_byte("out_data_o holds the last pushed flit", out_data, last_data);
       if (out_credit) credits_in_hand++;
       if (push) begin
         credits_in_hand--;
@@ -245,7 +209,7 @@ module tb_glint_out_port;
     end
     idle_inputs();
     settle();
-    check_bit("out_valid_o after the last push", out_valid, pushed_last_cycle);
+    checks.check_bit("out_valid_o after the last push", out_valid, pushed_last_cycle);
     next_cycle();
   endtask
 
@@ -260,10 +224,10 @@ module tb_glint_out_port;
     idle_inputs();
     out_credit = 1'b1;
     settle();
-    check_bit("out_valid_o after a halted push", out_valid, 1'b0);
-    check_byte("out_data_o after a halted push", out_data, '0);
-    check_bit("credit_avail_o after a halted push", credit_avail, 1'b1);
-    check_bit("overflow_o shows the halted push kept its credit", overflow, 1'b1);
+    checks.check_bit("out_valid_o after a halted push", out_valid, 1'b0);
+    checks.check_byte("out_data_o after a halted push", out_data, '0);
+    checks.check_bit("credit_avail_o after a halted push", credit_avail, 1'b1);
+    checks.check_bit("overflow_o shows the halted push kept its credit", overflow, 1'b1);
     next_cycle();
     apply_reset(SHORT_RESET_CYCLES);
     first_data = data_t'($urandom);
@@ -274,8 +238,8 @@ module tb_glint_out_port;
     halt      = 1'b1;
     push      = (OUT_CREDITS > 1);
     settle();
-    check_bit("out_valid_o after a push", out_valid, 1'b1);
-    check_byte("out_data_o after a push", out_data, first_data);
+    checks.check_bit("out_valid_o after a push", out_valid, 1'b1);
+    checks.check_byte("out_data_o after a push", out_data, first_data);
     next_cycle();
     push       = 1'b0;
     out_credit = 1'b1;
@@ -285,14 +249,14 @@ module tb_glint_out_port;
       push      = 1'b1;
       push_data = data_t'($urandom);
       settle();
-      check_bit("out_valid_o while halted", out_valid, 1'b0);
-      check_byte("out_data_o holds while halted", out_data, first_data);
+      checks.check_bit("out_valid_o while halted", out_valid, 1'b0);
+      checks.check_byte("out_data_o holds while halted", out_data, first_data);
       next_cycle();
     end
     idle_inputs();
     out_credit = 1'b1;
     settle();
-    check_bit("overflow_o after halted pushes", overflow, 1'b1);
+    checks.check_bit("overflow_o after halted pushes", overflow, 1'b1);
     next_cycle();
     idle_inputs();
   endtask
@@ -303,32 +267,32 @@ module tb_glint_out_port;
     apply_reset(FIRST_RESET_CYCLES);
     out_credit = 1'b1;
     settle();
-    check_bit("overflow_o at OUT_CREDITS in hand", overflow, 1'b1);
+    checks.check_bit("overflow_o at OUT_CREDITS in hand", overflow, 1'b1);
     next_cycle();
     apply_reset(SHORT_RESET_CYCLES);
     push      = 1'b1;
     push_data = data_t'($urandom);
     settle();
-    check_bit("overflow_o without a credit pulse", overflow, 1'b0);
+    checks.check_bit("overflow_o without a credit pulse", overflow, 1'b0);
     next_cycle();
     idle_inputs();
     out_credit = 1'b1;
     settle();
-    check_bit("overflow_o one below OUT_CREDITS", overflow, 1'b0);
+    checks.check_bit("overflow_o one below OUT_CREDITS", overflow, 1'b0);
     next_cycle();
     settle();
-    check_bit("overflow_o after the credit came back", overflow, 1'b1);
+    checks.check_bit("overflow_o after the credit came back", overflow, 1'b1);
     next_cycle();
     apply_reset(SHORT_RESET_CYCLES);
     push       = 1'b1;
     push_data  = data_t'($urandom);
     out_credit = 1'b1;
     settle();
-    check_bit("overflow_o at OUT_CREDITS in hand in a push cycle", overflow, 1'b1);
+    checks.check_bit("overflow_o at OUT_CREDITS in hand in a push cycle", overflow, 1'b1);
     next_cycle();
     idle_inputs();
     settle();
-    check_bit("out_valid_o after the overflow push", out_valid, 1'b1);
+    checks.check_bit("out_valid_o after the overflow push", out_valid, 1'b1);
     next_cycle();
     apply_reset(SHORT_RESET_CYCLES);
     push      = 1'b1;
@@ -338,7 +302,7 @@ module tb_glint_out_port;
     out_credit = 1'b1;
     if (OUT_CREDITS == 1) push = 1'b0;
     settle();
-    check_bit("overflow_o one below OUT_CREDITS in a push cycle", overflow, 1'b0);
+    checks.check_bit("overflow_o one below OUT_CREDITS in a push cycle", overflow, 1'b0);
     next_cycle();
     idle_inputs();
     for (int unsigned index = 0; index < OUT_CREDITS; index++) begin
@@ -347,10 +311,11 @@ module tb_glint_out_port;
     end
     out_credit = 1'b1;
     settle();
-    check_bit("overflow_o once refilled", overflow, 1'b1);
+    checks.check_bit("overflow_o once refilled", overflow, 1'b1);
     next_cycle();
     idle_inputs();
-    if (seen_overflow_with_push == 0) report_error("no overflow in a push cycle was reached");
+    if (seen_overflow_with_push == 0)
+      checks.report_error("no overflow in a push cycle was reached");
   endtask
 
   // Pushing every credit drops credit_avail_o in the next cycle; a credit in
@@ -361,29 +326,29 @@ module tb_glint_out_port;
       push      = 1'b1;
       push_data = data_t'($urandom);
       settle();
-      check_bit("credit_avail_o while credits remain", credit_avail, 1'b1);
+      checks.check_bit("credit_avail_o while credits remain", credit_avail, 1'b1);
       next_cycle();
     end
     idle_inputs();
     repeat (HOLD_CYCLES) begin
       settle();
-      check_bit("credit_avail_o with no credit in hand", credit_avail, 1'b0);
+      checks.check_bit("credit_avail_o with no credit in hand", credit_avail, 1'b0);
       next_cycle();
     end
     out_credit = 1'b1;
     settle();
-    check_bit("credit_avail_o in the credit pulse cycle", credit_avail, 1'b0);
+    checks.check_bit("credit_avail_o in the credit pulse cycle", credit_avail, 1'b0);
     next_cycle();
     out_credit = 1'b0;
     push       = 1'b1;
     push_data  = data_t'($urandom);
     settle();
-    check_bit("credit_avail_o the cycle after the credit", credit_avail, 1'b1);
+    checks.check_bit("credit_avail_o the cycle after the credit", credit_avail, 1'b1);
     next_cycle();
     push = 1'b0;
     settle();
-    check_bit("out_valid_o after the push on the returned credit", out_valid, 1'b1);
-    check_bit("credit_avail_o after spending it", credit_avail, 1'b0);
+    checks.check_bit("out_valid_o after the push on the returned credit", out_valid, 1'b1);
+    checks.check_bit("credit_avail_o after spending it", credit_avail, 1'b0);
     next_cycle();
     // A credit in the cycle of the push that spends the last one.
     out_credit = 1'b1;
@@ -391,11 +356,11 @@ module tb_glint_out_port;
     push       = 1'b1;
     out_credit = 1'b1;
     settle();
-    check_bit("credit_avail_o with one credit", credit_avail, 1'b1);
+    checks.check_bit("credit_avail_o with one credit", credit_avail, 1'b1);
     next_cycle();
     idle_inputs();
     settle();
-    check_bit("credit_avail_o after a push and a credit in one cycle", credit_avail, 1'b1);
+    checks.check_bit("credit_avail_o after a push and a credit in one cycle", credit_avail, 1'b1);
     next_cycle();
   endtask
 
@@ -412,8 +377,8 @@ module tb_glint_out_port;
       repeat (extra_credits) begin
         out_credit = 1'b1;
         settle();
-        check_bit("overflow_o on a credit beyond OUT_CREDITS", overflow, 1'b1);
-        check_bit("credit_avail_o while saturated", credit_avail, 1'b1);
+        checks.check_bit("overflow_o on a credit beyond OUT_CREDITS", overflow, 1'b1);
+        checks.check_bit("credit_avail_o while saturated", credit_avail, 1'b1);
         next_cycle();
       end
       idle_inputs();
@@ -422,13 +387,13 @@ module tb_glint_out_port;
         push_data  = data_t'($urandom);
         out_credit = 1'b1;
         settle();
-        check_bit("overflow_o on a credit beyond OUT_CREDITS with a push", overflow, 1'b1);
+        checks.check_bit("overflow_o on a credit beyond OUT_CREDITS with a push", overflow, 1'b1);
         next_cycle();
         idle_inputs();
         out_credit = 1'b1;
         settle();
-        check_bit("out_valid_o after the push with an overflowing credit", out_valid, 1'b1);
-        check_bit("overflow_o after a push with an overflowing credit", overflow, 1'b1);
+        checks.check_bit("out_valid_o after the push with an overflowing credit", out_valid, 1'b1);
+        checks.check_bit("overflow_o after a push with an overflowing credit", overflow, 1'b1);
         next_cycle();
         idle_inputs();
       end
@@ -436,24 +401,25 @@ module tb_glint_out_port;
         push      = 1'b1;
         push_data = data_t'($urandom);
         settle();
-        check_bit("credit_avail_o while spending after an overflow", credit_avail, 1'b1);
+        checks.check_bit("credit_avail_o while spending after an overflow", credit_avail, 1'b1);
         next_cycle();
       end
       idle_inputs();
       settle();
-      check_bit("credit_avail_o after OUT_CREDITS pushes after an overflow", credit_avail, 1'b0);
+      checks.check_bit("credit_avail_o after OUT_CREDITS pushes after an overflow", credit_avail,
+                       1'b0);
       next_cycle();
       for (int unsigned index = 0; index < OUT_CREDITS; index++) begin
         out_credit = 1'b1;
         settle();
-        check_bit("overflow_o while refilling after an overflow", overflow, 1'b0);
+        checks.check_bit("overflow_o while refilling after an overflow", overflow, 1'b0);
         next_cycle();
       end
       idle_inputs();
     end
     out_credit = 1'b1;
     settle();
-    check_bit("overflow_o once refilled after the rounds", overflow, 1'b1);
+    checks.check_bit("overflow_o once refilled after the rounds", overflow, 1'b1);
     next_cycle();
     idle_inputs();
   endtask
@@ -469,20 +435,21 @@ module tb_glint_out_port;
       end
       idle_inputs();
       repeat ($urandom_range(MAX_RESET_SKEW, 0)) #(DRIVE_DELAY);
-      rst_n = 1'b0;
+      drive_reset(1'b0);
       settle();
-      check_bit("out_valid_o in reset", out_valid, 1'b0);
-      check_byte("out_data_o in reset", out_data, '0);
-      check_bit("credit_avail_o in reset", credit_avail, 1'b1);
+      checks.check_bit("out_valid_o in reset", out_valid, 1'b0);
+      checks.check_byte("out_data_o in reset", out_data, '0);
+      checks.check_bit("credit_avail_o in reset", credit_avail, 1'b1);
       next_cycle();
-      rst_n      = 1'b1;
+      drive_reset(1'b1);
       out_credit = 1'b1;
       settle();
-      check_bit("overflow_o right after reset", overflow, 1'b1);
+      checks.check_bit("overflow_o right after reset", overflow, 1'b1);
       next_cycle();
       idle_inputs();
     end
-    if (seen_reset_valid == 0) report_error("no reset with a flit on the output was reached");
+    if (seen_reset_valid == 0)
+      checks.report_error("no reset with a flit on the output was reached");
   endtask
 
   // Random traffic in phases of different push, credit, halt and violation
@@ -513,21 +480,21 @@ module tb_glint_out_port;
     end
     idle_inputs();
     next_cycle();
-    if (seen_push == 0) report_error("random traffic pushed nothing");
-    if (seen_halted_push == 0) report_error("random traffic had no halted push");
-    if (seen_overflow == 0) report_error("random traffic reached no credit overflow");
-    if (seen_exhausted == 0) report_error("random traffic never spent every credit");
-    if (seen_reset_valid == 0) report_error("random traffic had no reset with a flit out");
+    if (seen_push == 0) checks.report_error("random traffic pushed nothing");
+    if (seen_halted_push == 0) checks.report_error("random traffic had no halted push");
+    if (seen_overflow == 0) checks.report_error("random traffic reached no credit overflow");
+    if (seen_exhausted == 0) checks.report_error("random traffic never spent every credit");
+    if (seen_reset_valid == 0) checks.report_error("random traffic had no reset with a flit out");
     if (seen_overflow_with_push == 0)
-      report_error("random traffic had no overflow in a push cycle");
-    if (seen_overflow_halted == 0) report_error("random traffic had no overflow while halted");
+      checks.report_error("random traffic had no overflow in a push cycle");
+    if (seen_overflow_halted == 0)
+      checks.report_error("random traffic had no overflow while halted");
   endtask
 
   initial begin
     string       test_name;
     int unsigned seed;
-    error_count             = 0;
-    check_count             = 0;
+    checks                  = new("tb_glint_out_port", MAX_ERRORS, MAX_CYCLES);
     seen_overflow_halted    = 0;
     seen_push               = 0;
     seen_halted_push        = 0;
@@ -537,7 +504,7 @@ module tb_glint_out_port;
     seen_reset_valid        = 0;
     model_valid             = 1'b0;
     model_reset();
-    rst_n = 1'b0;
+    drive_reset(1'b0);
     idle_inputs();
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
@@ -552,14 +519,14 @@ module tb_glint_out_port;
       "credit_saturation": test_credit_saturation();
       "reset_mid": test_reset_mid();
       "random": test_random();
-      default: report_error($sformatf("unknown test %s", test_name));
+      default: checks.report_error($sformatf("unknown test %s", test_name));
     endcase
     repeat (2) next_cycle();
     $display("tb_glint_out_port: %0d checks, %0d pushes, %0d halted pushes, %0d exhausted cycles",
-             check_count, seen_push, seen_halted_push, seen_exhausted);
+             checks.check_count, seen_push, seen_halted_push, seen_exhausted);
     $display("tb_glint_out_port: %0d overflow cycles (%0d with a push, %0d halted)", seen_overflow,
              seen_overflow_with_push, seen_overflow_halted);
-    finish_test();
+    checks.finish_test();
   end
 
 endmodule

@@ -1,1 +1,2 @@
+tests/common/glint_bench_pkg.sv
 tests/unit/supervisor/tb_glint_supervisor.sv

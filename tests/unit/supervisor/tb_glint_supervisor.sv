@@ -4,6 +4,7 @@
 // and of the watchdog count, written from the specification.
 module tb_glint_supervisor;
   import glint_pkg::*;
+  import glint_bench_pkg::*;
 
   parameter int unsigned WDOG_CYCLES = 4096;
 
@@ -18,7 +19,6 @@ module tb_glint_supervisor;
   // run to the watchdog limit.
   localparam int unsigned RESET_ODDS = 1000 + 8 * WDOG_CYCLES;
   localparam int unsigned MAX_RESET_CYCLES = 3;
-  localparam int unsigned PERCENT_MAX = 99;
   localparam int unsigned CAUSE_ODDS_MIN = 64;
   localparam int unsigned CAUSE_ODDS_MAX = 64 + 2 * WDOG_CYCLES;
   localparam int unsigned SHORT_GAP_MAX = 8;
@@ -75,10 +75,6 @@ module tb_glint_supervisor;
   int unsigned model_quiet_cycles;
 
   int unsigned cycle_index;  // cycles since the last reset release
-  int unsigned checked_cycle;  // the cycle of the latest mid-cycle check
-  int unsigned total_cycles;
-  int unsigned error_count;
-  int unsigned check_count;
   int unsigned seen_last_permitted;
   int unsigned seen_simultaneous;
 
@@ -98,47 +94,24 @@ module tb_glint_supervisor;
     forever #(CLK_HALF_PERIOD) clk = ~clk;
   end
 
-  function automatic void finish_test();
-    if (error_count == 0 && check_count != 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "tb_glint_supervisor: %0d errors", error_count);
-    end
+  // Counts, error messages and the pass rule; built first thing in the
+  // test's initial block.
+  glint_bench_checker checks;
+
+  // rst_n changes only here, together with the checker's copy, so that an
+  // error message reported in any process says whether it came in reset.
+  function automatic void drive_reset(logic level);
+    rst_n = level;
+    checks.reset_n = level;
   endfunction
 
-  function automatic void report_error(string what);
-    string reset_note;
-    reset_note = rst_n ? "" : " in reset";
-    error_count++;
-    $display("ERROR cycle %0d%s (time %0t): %s", checked_cycle, reset_note, $time, what);
-    if (error_count >= MAX_ERRORS) finish_test();
-  endfunction
-
-  function automatic void check_bit(string name, logic actual, logic expected);
-    check_count++;
-    if (actual !== expected) begin
-      report_error($sformatf("%s is %b, expected %b", name, actual, expected));
-    end
+  function automatic string cause_text(trip_cause_e cause);
+    return $sformatf("%0d (%s)", cause, cause.name());
   endfunction
 
   function automatic void check_cause(string name, trip_cause_e actual, trip_cause_e expected);
-    check_count++;
-    if (actual !== expected) begin
-      report_error($sformatf(
-                   "%s is %0d (%s), expected %0d (%s)",
-                   name,
-                   actual,
-                   actual.name(),
-                   expected,
-                   expected.name()
-                   ));
-    end
-  endfunction
-
-  function automatic logic chance(int unsigned percent);
-    return $urandom_range(PERCENT_MAX, 0) < percent;
+    checks.check_count++;
+    if (actual !== expected) checks.report_mismatch(name, cause_text(actual), cause_text(expected));
   endfunction
 
   // Same-cycle priority: the order of the specification's cause table.
@@ -173,8 +146,8 @@ module tb_glint_supervisor;
   function automatic void check_outputs();
     logic input_trip;
     input_trip = rst_n && (illegal_opcode || in_overflow || out_overflow);
-    check_bit("halt_o", halt, model_fail_safe || input_trip || model_watchdog_trip());
-    check_bit("fail_safe_o", fail_safe, model_fail_safe);
+    checks.check_bit("halt_o", halt, model_fail_safe || input_trip || model_watchdog_trip());
+    checks.check_bit("fail_safe_o", fail_safe, model_fail_safe);
     check_cause("trip_cause_o", trip_cause, model_cause);
   endfunction
 
@@ -201,17 +174,10 @@ module tb_glint_supervisor;
   // Checks at mid-cycle, when inputs and combinational outputs are settled;
   // the model then takes the edge that ends the cycle.
   initial begin
-    total_cycles  = 0;
-    cycle_index   = 0;
-    checked_cycle = 0;
+    cycle_index = 0;
     forever begin
       @(negedge clk);
-      checked_cycle = cycle_index;
-      total_cycles++;
-      if (total_cycles > MAX_CYCLES) begin
-        report_error("cycle watchdog expired");
-        finish_test();
-      end
+      checks.start_cycle(cycle_index);
       if (!rst_n) begin
         model_reset();
         check_outputs();
@@ -262,13 +228,13 @@ module tb_glint_supervisor;
   task automatic apply_reset(int unsigned reset_cycles);
     idle_inputs();
     repeat ($urandom_range(MAX_RESET_SKEW, 0)) #(DRIVE_DELAY);
-    rst_n = 1'b0;
+    drive_reset(1'b0);
     settle();
-    check_bit("fail_safe_o in reset", fail_safe, 1'b0);
-    check_bit("halt_o in reset", halt, 1'b0);
+    checks.check_bit("fail_safe_o in reset", fail_safe, 1'b0);
+    checks.check_bit("halt_o in reset", halt, 1'b0);
     check_cause("trip_cause_o in reset", trip_cause, TRIP_NONE);
     repeat (reset_cycles) next_cycle();
-    rst_n = 1'b1;
+    drive_reset(1'b1);
   endtask
 
   // Runs without trips or flits until the drive phase of target_cycle,
@@ -277,8 +243,8 @@ module tb_glint_supervisor;
     idle_inputs();
     while (cycle_index < target_cycle) begin
       settle();
-      check_bit("halt_o before the expected trip", halt, 1'b0);
-      check_bit("fail_safe_o before the expected trip", fail_safe, 1'b0);
+      checks.check_bit("halt_o before the expected trip", halt, 1'b0);
+      checks.check_bit("fail_safe_o before the expected trip", fail_safe, 1'b0);
       next_cycle();
     end
   endtask
@@ -287,7 +253,7 @@ module tb_glint_supervisor;
   task automatic send_flit();
     flit_sent = 1'b1;
     settle();
-    check_bit("halt_o in a flit cycle", halt, 1'b0);
+    checks.check_bit("halt_o in a flit cycle", halt, 1'b0);
     next_cycle();
     flit_sent = 1'b0;
   endtask
@@ -298,14 +264,14 @@ module tb_glint_supervisor;
   task automatic expect_trip(int unsigned mask, trip_cause_e expected);
     drive_mask(mask);
     settle();
-    check_bit("halt_o in the trip cycle", halt, 1'b1);
-    check_bit("fail_safe_o in the trip cycle", fail_safe, 1'b0);
+    checks.check_bit("halt_o in the trip cycle", halt, 1'b1);
+    checks.check_bit("fail_safe_o in the trip cycle", fail_safe, 1'b0);
     check_cause("trip_cause_o in the trip cycle", trip_cause, TRIP_NONE);
     next_cycle();
     idle_inputs();
     settle();
-    check_bit("halt_o after the trip", halt, 1'b1);
-    check_bit("fail_safe_o after the trip", fail_safe, 1'b1);
+    checks.check_bit("halt_o after the trip", halt, 1'b1);
+    checks.check_bit("fail_safe_o after the trip", fail_safe, 1'b1);
     check_cause("trip_cause_o after the trip", trip_cause, expected);
     next_cycle();
   endtask
@@ -316,20 +282,20 @@ module tb_glint_supervisor;
     $display(
         "tb_glint_supervisor: %s: trip cycle %0d, fail_safe_o from cycle %0d (expected %0d, %0d)",
         what, halt_rise_cycle, fail_safe_rise_cycle, expected_cycle, expected_cycle + 1);
-    check_count++;
+    checks.check_count++;
     if (!halt_seen || halt_rise_cycle != expected_cycle) begin
-      report_error(
+      checks.report_error(
           $sformatf(
           "%s: halt_o rose in cycle %0d, expected %0d", what, halt_rise_cycle, expected_cycle));
     end
-    check_count++;
+    checks.check_count++;
     if (!fail_safe_seen || fail_safe_rise_cycle != expected_cycle + 1) begin
-      report_error($sformatf(
-                   "%s: fail_safe_o rose in cycle %0d, expected %0d",
-                   what,
-                   fail_safe_rise_cycle,
-                   expected_cycle + 1
-                   ));
+      checks.report_error($sformatf(
+                          "%s: fail_safe_o rose in cycle %0d, expected %0d",
+                          what,
+                          fail_safe_rise_cycle,
+                          expected_cycle + 1
+                          ));
     end
   endfunction
 
@@ -339,8 +305,8 @@ module tb_glint_supervisor;
       drive_mask($urandom_range(MASK_COUNT - 1, 0));
       flit_sent = 1'($urandom);
       settle();
-      check_bit("halt_o in fail-safe", halt, 1'b1);
-      check_bit("fail_safe_o in fail-safe", fail_safe, 1'b1);
+      checks.check_bit("halt_o in fail-safe", halt, 1'b1);
+      checks.check_bit("fail_safe_o in fail-safe", fail_safe, 1'b1);
       check_cause("trip_cause_o in fail-safe", trip_cause, expected);
       next_cycle();
     end
@@ -384,7 +350,7 @@ module tb_glint_supervisor;
       expect_trip(mask, expected);
     end
     apply_reset(SHORT_RESET_CYCLES);
-    if (seen_simultaneous == 0) report_error("no same-cycle causes were reached");
+    if (seen_simultaneous == 0) checks.report_error("no same-cycle causes were reached");
   endtask
 
   // A later cause, of any priority, changes nothing visible.
@@ -401,7 +367,7 @@ module tb_glint_supervisor;
             settle();
             check_cause("trip_cause_o with no flit after the trip", trip_cause, cause_of_bit(
                         first_bit));
-            check_bit("halt_o with no flit after the trip", halt, 1'b1);
+            checks.check_bit("halt_o with no flit after the trip", halt, 1'b1);
             next_cycle();
           end
         end else begin
@@ -412,7 +378,7 @@ module tb_glint_supervisor;
           idle_inputs();
           settle();
           check_cause("trip_cause_o after a later cause", trip_cause, cause_of_bit(first_bit));
-          check_bit("fail_safe_o after a later cause", fail_safe, 1'b1);
+          checks.check_bit("fail_safe_o after a later cause", fail_safe, 1'b1);
           next_cycle();
         end
       end
@@ -432,7 +398,7 @@ module tb_glint_supervisor;
     hold_fail_safe(3 * WDOG_CYCLES, cause_of_bit(first_bit));
     apply_reset(SHORT_RESET_CYCLES);
     settle();
-    check_bit("fail_safe_o after reset", fail_safe, 1'b0);
+    checks.check_bit("fail_safe_o after reset", fail_safe, 1'b0);
     check_cause("trip_cause_o after reset", trip_cause, TRIP_NONE);
     next_cycle();
     trip_alone(second_bit);
@@ -489,13 +455,15 @@ module tb_glint_supervisor;
     run_quiet_until(WDOG_CYCLES - 1);
     send_flit();
     settle();
-    check_bit("halt_o in cycle WDOG_CYCLES after a flit in the last permitted cycle", halt, 1'b0);
+    checks.check_bit("halt_o in cycle WDOG_CYCLES after a flit in the last permitted cycle", halt,
+                     1'b0);
     next_cycle();
     run_quiet_until(2 * WDOG_CYCLES);
     expect_trip(0, TRIP_WATCHDOG);
     check_wdog_trip("flit in the last permitted cycle", 2 * WDOG_CYCLES);
     apply_reset(SHORT_RESET_CYCLES);
-    if (seen_last_permitted == 0) report_error("no flit in the last permitted cycle was reached");
+    if (seen_last_permitted == 0)
+      checks.report_error("no flit in the last permitted cycle was reached");
   endtask
 
   // A flit one cycle too late does not prevent the trip: it is the trip
@@ -532,12 +500,12 @@ module tb_glint_supervisor;
         drive_mask(1 << cause_bit);
       end
       settle();
-      check_bit("halt_o in the trip cycle before the reset", halt, 1'b1);
+      checks.check_bit("halt_o in the trip cycle before the reset", halt, 1'b1);
       // Inside the trip cycle, after its mid-cycle check.
       apply_reset($urandom_range(MAX_RESET_CYCLES, 1));
       settle();
-      check_bit("fail_safe_o after a reset in the trip cycle", fail_safe, 1'b0);
-      check_bit("halt_o after a reset in the trip cycle", halt, 1'b0);
+      checks.check_bit("fail_safe_o after a reset in the trip cycle", fail_safe, 1'b0);
+      checks.check_bit("halt_o after a reset in the trip cycle", halt, 1'b0);
       check_cause("trip_cause_o after a reset in the trip cycle", trip_cause, TRIP_NONE);
       next_cycle();
       run_quiet_until(WDOG_CYCLES);
@@ -548,7 +516,7 @@ module tb_glint_supervisor;
       trip_alone(cause_bit);
       apply_reset(SHORT_RESET_CYCLES);
       settle();
-      check_bit("fail_safe_o after a reset in fail-safe", fail_safe, 1'b0);
+      checks.check_bit("fail_safe_o after a reset in fail-safe", fail_safe, 1'b0);
       check_cause("trip_cause_o after a reset in fail-safe", trip_cause, TRIP_NONE);
       next_cycle();
     end
@@ -600,18 +568,18 @@ module tb_glint_supervisor;
     next_cycle();
     for (int unsigned cause_bit = 0; cause_bit < CAUSE_COUNT; cause_bit++) begin
       if (seen_cause[cause_bit] == 0) begin
-        report_error($sformatf("random run never recorded %s", cause_of_bit(cause_bit).name()));
+        checks.report_error($sformatf("random run never recorded %s", cause_of_bit(cause_bit).name()
+                            ));
       end
     end
     if (seen_last_permitted == 0)
-      report_error("random run had no flit in the last permitted cycle");
+      checks.report_error("random run had no flit in the last permitted cycle");
   endtask
 
   initial begin
     string       test_name;
     int unsigned seed;
-    error_count         = 0;
-    check_count         = 0;
+    checks              = new("tb_glint_supervisor", MAX_ERRORS, MAX_CYCLES);
     seen_last_permitted = 0;
     seen_simultaneous   = 0;
     halt_seen           = 1'b0;
@@ -620,7 +588,7 @@ module tb_glint_supervisor;
       seen_cause[cause_bit] = 0;
     end
     model_reset();
-    rst_n = 1'b0;
+    drive_reset(1'b0);
     idle_inputs();
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
@@ -638,13 +606,13 @@ module tb_glint_supervisor;
       "wdog_late_flit": test_wdog_late_flit();
       "reset_trip": test_reset_trip();
       "random": test_random();
-      default: report_error($sformatf("unknown test %s", test_name));
+      default: checks.report_error($sformatf("unknown test %s", test_name));
     endcase
     repeat (2) next_cycle();
     $display("tb_glint_supervisor: %0d checks, trips %0d/%0d/%0d/%0d, %0d last-cycle flits",
-             check_count, seen_cause[0], seen_cause[1], seen_cause[2], seen_cause[3],
+             checks.check_count, seen_cause[0], seen_cause[1], seen_cause[2], seen_cause[3],
              seen_last_permitted);
-    finish_test();
+    checks.finish_test();
   end
 
 endmodule
