@@ -357,6 +357,13 @@ out_credit_overflow      the receiver returns one credit too many: trip; one
                          extra credit while a flit's credit is owed is legal;
                          an extra credit in the cycle of a push with every
                          credit in hand trips and the push does not happen
+first_trip_wins          each cause first, then every later cause that can be
+                         provoked from outside (a flit with no credit, an
+                         excess credit, both in one cycle, a wait past
+                         WDOG_CYCLES): trip cause, ``fail_safe_o``,
+                         ``psen_n_o``, ``out_valid_o``, ``in_credit_o`` and
+                         retire unchanged; an input overflow and a credit
+                         overflow in one cycle record the input overflow
 watchdog                 trip cycle exact from reset and from a flit; a flit
                          in the last permitted cycle prevents the trip, one a
                          cycle later does not

@@ -2009,6 +2009,313 @@ module tb_glint_solver
     expect_event("cp_trip_watchdog");
   endtask
 
+  // First trip wins, at the top level. Each cause trips first; then the
+  // causes that can still be provoked from outside are provoked, in an order
+  // drawn from the run's seed: a flit with no credit (the halted core pops
+  // nothing, so the sender spends its credits and then violates), a credit
+  // beyond OUT_CREDITS, both in one cycle, and a wait beyond WDOG_CYCLES
+  // (the watchdog stops counting in the fail-safe state). An illegal opcode
+  // cannot come later: nothing is fetched. Every cycle after the trip the
+  // recorded cause stays the first one, fail_safe_o and psen_n_o stay high,
+  // out_valid_o and in_credit_o stay low and nothing retires. Then an input
+  // overflow and a credit overflow in the same cycle, with no trip before:
+  // the input overflow is recorded.
+  // The illegal byte follows MOV A,#D (opcode phase in cycle 2, operand in
+  // 3) and MOV R7,A (cycle 4), so it is in X in its opcode phase in cycle 5.
+  localparam int unsigned FTW_ILL_TRIP_CYCLE = 5;
+  // Longest wait for one step of the set-up of a later violation.
+  localparam int unsigned FTW_STEP_LIMIT = 100;
+  // Cycles watched after the watchdog limit has passed in the fail-safe state.
+  localparam int unsigned FTW_WDOG_MARGIN = 20;
+  // Cycle in which the flits of the same-cycle case are sent; the sender
+  // spends its credits before it, and the watchdog of the smallest build
+  // has not tripped yet.
+  localparam int unsigned FTW_SAME_CYCLE_AT = 16;
+
+  typedef enum int {
+    LATER_IN_OVERFLOW,
+    LATER_OUT_OVERFLOW,
+    LATER_BOTH,
+    LATER_WDOG_WAIT,
+    LATER_COUNT
+  } later_cause_e;
+  typedef logic [$clog2(LATER_COUNT)-1:0] later_index_t;
+
+  int unsigned ftw_violations;
+
+  function automatic void ftw_expect_halted(input string what, input trip_cause_e cause);
+    expect_bit($sformatf("%s: fail_safe_o", what), fail_safe, 1'b1);
+    expect_bit($sformatf("%s: psen_n_o", what), psen_n, 1'b1);
+    expect_bit($sformatf("%s: out_valid_o", what), out_valid, 1'b0);
+    expect_bit($sformatf("%s: in_credit_o", what), in_credit, 1'b0);
+    expect_bit($sformatf("%s: retire", what), u_dut.retire, 1'b0);
+    expect_cause(cause);
+  endfunction
+
+  task automatic ftw_tick(input string what, input trip_cause_e cause,
+                          input int unsigned cycles = 1);
+    repeat (cycles) begin
+      tick();
+      ftw_expect_halted(what, cause);
+    end
+  endtask
+
+  // The halted core pops nothing: every credit the sender still holds goes
+  // on a flit that is buffered, and none comes back.
+  task automatic ftw_exhaust_sender(input string what, input trip_cause_e cause);
+    int unsigned waited;
+    repeat (sender_credits) u_sender.send(8'($urandom));
+    waited = 0;
+    while ((u_sender.queued() != 0 || sender_credits != 0 || in_valid === 1'b1)
+           && waited < FTW_STEP_LIMIT) begin
+      ftw_tick(what, cause);
+      waited++;
+    end
+    if (sender_credits != 0 || u_sender.queued() != 0) begin
+      report_error($sformatf(
+                   "%s: sender still holds %0d credits, %0d flits queued",
+                   what,
+                   sender_credits,
+                   u_sender.queued()
+                   ));
+    end
+  endtask
+
+  // The receiver returns the credits still owed, so that K = OUT_CREDITS.
+  task automatic ftw_fill_out_credits(input string what, input trip_cause_e cause);
+    int unsigned waited;
+    waited = 0;
+    while (out_credits != OUT_CREDITS && waited < FTW_STEP_LIMIT) begin
+      ftw_tick(what, cause);
+      waited++;
+    end
+    if (out_credits != OUT_CREDITS) begin
+      report_error($sformatf("%s: %0d output credits in hand, not all", what, out_credits));
+    end
+  endtask
+
+  task automatic ftw_later_in_overflow(input string what, input trip_cause_e cause);
+    int unsigned waited;
+    ftw_exhaust_sender(what, cause);
+    u_sender.violate_next();
+    u_sender.send(8'hEE);
+    waited = 0;
+    while (!u_sender.violation_done() && waited < FTW_STEP_LIMIT) begin
+      ftw_tick(what, cause);
+      waited++;
+    end
+    if (!u_sender.violation_done() || in_valid !== 1'b1 || sender_credits != 0) begin
+      report_error($sformatf("%s: no flit without a credit (sender holds %0d)", what, sender_credits
+                   ));
+    end else begin
+      ftw_violations++;
+      $display("first_trip_wins: %s: flit with no credit in cycle %0d", what, cur_cycle);
+    end
+    ftw_tick(what, cause, 4);
+  endtask
+
+  task automatic ftw_later_out_overflow(input string what, input trip_cause_e cause);
+    int unsigned waited, pulse_cycle;
+    bit in_hand;
+    ftw_fill_out_credits(what, cause);
+    u_receiver.extra_credit();
+    waited = 0;
+    while (out_credit !== 1'b1 && waited < FTW_STEP_LIMIT) begin
+      ftw_tick(what, cause);
+      waited++;
+    end
+    pulse_cycle = cur_cycle;
+    in_hand = out_credits == OUT_CREDITS;
+    ftw_tick(what, cause);
+    if (!u_receiver.extra_was_excess() || !in_hand) begin
+      report_error($sformatf("%s: the extra credit of cycle %0d was no overflow", what, pulse_cycle
+                   ));
+    end else begin
+      ftw_violations++;
+      $display("first_trip_wins: %s: credit beyond OUT_CREDITS in cycle %0d", what, pulse_cycle);
+    end
+    ftw_tick(what, cause, 4);
+  endtask
+
+  // A flit with no credit and a credit beyond OUT_CREDITS in one cycle: both
+  // BFMs drive their wire in the cycle after the call.
+  task automatic ftw_send_both(input string what);
+    u_sender.violate_next();
+    u_sender.send(8'hBB);
+    u_receiver.extra_credit();
+    tick();
+    if (in_valid !== 1'b1 || out_credit !== 1'b1) begin
+      report_error($sformatf(
+                   "%s: in_valid_o %b and out_credit_o %b, both expected in cycle %0d",
+                   what,
+                   in_valid,
+                   out_credit,
+                   cur_cycle
+                   ));
+    end
+    if (!u_sender.violation_done() || sender_credits != 0 || out_credits != OUT_CREDITS) begin
+      report_error($sformatf(
+                   "%s: no double overflow in cycle %0d (sender holds %0d, %0d output credits)",
+                   what,
+                   cur_cycle,
+                   sender_credits,
+                   out_credits
+                   ));
+    end
+  endtask
+
+  task automatic ftw_later_both(input string what, input trip_cause_e cause);
+    int unsigned both_cycle;
+    ftw_exhaust_sender(what, cause);
+    ftw_fill_out_credits(what, cause);
+    ftw_send_both(what);
+    both_cycle = cur_cycle;
+    ftw_expect_halted(what, cause);
+    ftw_tick(what, cause);
+    if (!u_receiver.extra_was_excess()) begin
+      report_error($sformatf("%s: the extra credit of cycle %0d was no overflow", what, both_cycle
+                   ));
+    end else begin
+      ftw_violations++;
+      $display("first_trip_wins: %s: both overflows in cycle %0d", what, both_cycle);
+    end
+    ftw_tick(what, cause, 4);
+  endtask
+
+  // Every later cause, in an order drawn from the run's seed.
+  task automatic ftw_provoke_later(input trip_cause_e cause);
+    later_cause_e order[LATER_COUNT];
+    later_cause_e swap_kind;
+    later_index_t pick;
+    int unsigned violations_before;
+    string what;
+    foreach (order[i]) order[i] = later_cause_e'(i);
+    for (int i = LATER_COUNT - 1; i > 0; i--) begin
+      pick = later_index_t'($urandom_range(i, 0));
+      swap_kind = order[i];
+      order[i] = order[pick];
+      order[pick] = swap_kind;
+    end
+    violations_before = ftw_violations;
+    foreach (order[i]) begin
+      what = $sformatf("first %s, later %s", cause.name(), order[i].name());
+      case (order[i])
+        LATER_IN_OVERFLOW: ftw_later_in_overflow(what, cause);
+        LATER_OUT_OVERFLOW: ftw_later_out_overflow(what, cause);
+        LATER_BOTH: ftw_later_both(what, cause);
+        default: begin
+          ftw_tick(what, cause, WDOG_CYCLES + FTW_WDOG_MARGIN);
+          $display("first_trip_wins: %s: %0d cycles halted, no change", what,
+                   WDOG_CYCLES + FTW_WDOG_MARGIN);
+        end
+      endcase
+    end
+    if (ftw_violations - violations_before != LATER_COUNT - 1) begin
+      report_error($sformatf(
+                   "first %s: %0d of %0d later violations happened",
+                   cause.name(),
+                   ftw_violations - violations_before,
+                   LATER_COUNT - 1
+                   ));
+    end
+  endtask
+
+  task automatic t_first_trip_wins();
+    glint_program prog;
+    int unsigned  event_cycle;
+    set_cycle_limit(8 * WDOG_CYCLES + 8000);
+    u_receiver.set_delays(1, 2);
+    u_sender.set_gaps(0, 0);
+    ftw_violations = 0;
+
+    // Illegal opcode first, after a push whose credit comes back.
+    prog = new();
+    prog.mov_a_imm(8'($urandom));
+    prog.mov_rn_a(7);
+    prog.raw(TRAP);
+    prog.mov_a_rn(7);
+    prog.mov_rn_a(7);
+    prog.resolve();
+    start_program(prog);
+    wait_cycle(FTW_ILL_TRIP_CYCLE);
+    check_trip_at(FTW_ILL_TRIP_CYCLE, TRIP_ILLEGAL_OPCODE);
+    ftw_provoke_later(TRIP_ILLEGAL_OPCODE);
+
+    // Input overflow first, from a program that keeps pushing (so that the
+    // watchdog stays quiet) and never pops.
+    prog = new();
+    prog.label("loop");
+    prog.mov_a_imm(8'($urandom));
+    prog.mov_rn_a(7);
+    prog.sjmp("loop");
+    prog.resolve();
+    start_program(prog);
+    repeat (IN_CREDITS) u_sender.send(8'($urandom));
+    for (
+        int unsigned c = 0;
+        c < FTW_STEP_LIMIT && (u_sender.queued() != 0 || sender_credits != 0);
+        c++
+    ) begin
+      tick();
+    end
+    if (sender_credits != 0) report_error("input overflow first: sender still holds credits");
+    u_sender.violate_next();
+    u_sender.send(8'hEE);
+    wait_event(EVENT_IN_VALID, FTW_STEP_LIMIT, event_cycle);
+    if (!u_sender.violation_done() || sender_credits != 0) begin
+      report_error("input overflow first: the flit had a credit");
+    end
+    check_trip_at(event_cycle, TRIP_IN_OVERFLOW);
+    ftw_provoke_later(TRIP_IN_OVERFLOW);
+
+    // Credit overflow first: every credit in hand, the core stalled on a pop.
+    prog = echo_program();
+    start_program(prog);
+    tick(10);
+    u_receiver.extra_credit();
+    wait_event(EVENT_OUT_CREDIT, FTW_STEP_LIMIT, event_cycle);
+    if (out_credits != OUT_CREDITS) report_error("credit overflow first: credits not all in hand");
+    check_trip_at(event_cycle, TRIP_OUT_CREDIT_OVERFLOW);
+    if (!u_receiver.extra_was_excess()) report_error("credit overflow first: no overflow");
+    ftw_provoke_later(TRIP_OUT_CREDIT_OVERFLOW);
+
+    // Watchdog first: the core stalled on a pop from reset, no flit at all.
+    start_program(prog);
+    expect_wdog_trip("first_trip_wins", WDOG_CYCLES);
+    ftw_provoke_later(TRIP_WATCHDOG);
+
+    // Input overflow and credit overflow in one cycle, nothing tripped
+    // before: the input overflow comes first in the priority order. The
+    // program neither pops nor pushes.
+    prog = new();
+    prog.label("spin");
+    prog.sjmp("spin");
+    prog.resolve();
+    start_program(prog);
+    repeat (IN_CREDITS) u_sender.send(8'($urandom));
+    wait_cycle(FTW_SAME_CYCLE_AT - 1);
+    if (sender_credits != 0 || u_sender.queued() != 0 || fail_safe !== 1'b0) begin
+      report_error($sformatf(
+                   "same cycle: set-up, sender holds %0d, fail_safe_o %b", sender_credits, fail_safe
+                   ));
+    end
+    ftw_send_both("same cycle");
+    event_cycle = cur_cycle;
+    check_trip_at(event_cycle, TRIP_IN_OVERFLOW);
+    if (!u_receiver.extra_was_excess()) begin
+      report_error($sformatf(
+                   "same cycle: the extra credit of cycle %0d was no overflow", event_cycle));
+    end
+    $display("first_trip_wins: input overflow and credit overflow in cycle %0d: %s recorded",
+             event_cycle, u_dut.trip_cause.name());
+    ftw_provoke_later(TRIP_IN_OVERFLOW);
+    $display("first_trip_wins: %0d later violations, all ignored", ftw_violations);
+    expect_event("cp_trip_illegal_opcode");
+    expect_event("cp_trip_in_overflow");
+    expect_event("cp_trip_out_credit_overflow");
+    expect_event("cp_trip_watchdog");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test selection
   // ---------------------------------------------------------------------------
@@ -2061,7 +2368,7 @@ module tb_glint_solver
   end
 
   function automatic bit known_test(input string name);
-    return name inside {"instr_each", "instr_timing", "perf_scan", "route_scan", "stall_pop_resume", "stall_push_resume", "random_prog", "reset_in_operation", "addc_ff_01_carry", "rel_wrap_negative", "pop_stall_credit_return", "reset_mid_stall", "illegal_opcode", "in_overflow", "out_credit_overflow", "watchdog"};
+    return name inside {"instr_each", "instr_timing", "perf_scan", "route_scan", "stall_pop_resume", "stall_push_resume", "random_prog", "reset_in_operation", "addc_ff_01_carry", "rel_wrap_negative", "pop_stall_credit_return", "reset_mid_stall", "illegal_opcode", "in_overflow", "out_credit_overflow", "watchdog", "first_trip_wins"};
   endfunction
 
   // One process per test, so that each test is compiled on its own.
@@ -2189,6 +2496,14 @@ module tb_glint_solver
     wait (test_started);
     if (test_name == "watchdog") begin
       t_watchdog();
+      finish_test(1'b1);
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "first_trip_wins") begin
+      t_first_trip_wins();
       finish_test(1'b1);
     end
   end

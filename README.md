@@ -148,9 +148,10 @@ by review or by probes run outside the project:
 - WDOG_CYCLES is simulated up to 65,537 (supervisor unit bench) and 4,096 at
   the top level, not at its maximum of 16,777,216: one trip there would take
   about 45 s of simulation.
-- First trip wins: checked with every pair of causes in the supervisor unit
-  bench; at the top level no test raises a second cause after a watchdog
-  trip.
+- First trip wins: every pair of causes is checked in the supervisor unit
+  bench; at the top level (first_trip_wins) each cause is followed by the
+  later causes that can be provoked from outside, but no test lands three
+  causes in one cycle.
 - The output port's own halt gate cannot be seen at the top level (the fetch
   unit already blocks a push while halted); only the output-port unit bench
   checks it.
