@@ -87,9 +87,9 @@ is tied off. What was run and passes on this commit:
 
 - `make lint`: clean, with the waivers of `lint/verilator.vlt`.
 - `make test`: unit benches of all five units, the shared testbench library's
-  self-test, the top-level tests and the gate-level bench on the RTL: 388
+  self-test, the top-level tests and the gate-level bench on the RTL: 395
   passed, 0 failed, no `known` line. `.ci/run` from a fresh clone with an
-  empty `HOME` took 6 min 35 s on 8 cores, installs and all three targets.
+  empty `HOME` took 5 min 50 s on 8 cores, installs and all three targets.
 - `make elab`: no latch, loop, undriven or multiply driven net at the three
   parameter sets; out-of-range IN_CREDITS refused.
 - `make pnr` (outside CI, run on this RTL): every stage finished, 0 router
