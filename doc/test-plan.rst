@@ -121,7 +121,7 @@ list            bench                builds (parameters)
                                      WDOG_CYCLES 4096), top_in3_out2 (3, 2, 4096),
                                      top_wdog64 (4, 4, 64)
 ``tb_lib``      tb_glint_tb_lib      tb_lib (4, 4), tb_lib_3_1 (3, 1)
-``gate``        tb_glint_gate        gate_rtl (default parameters)
+``gate``        tb_glint_solver_gate        gate_rtl (default parameters)
 ``unit_b``      tb_glint_fetch_ctrl  fetch_ctrl (no parameters)
 ``unit_b``      tb_glint_datapath    datapath (no parameters)
 ==============  ===================  =============================================
@@ -390,7 +390,7 @@ reset asserted mid-stall with flits in flight     reset_mid_stall          fetch
 Gate-level smoke test
 =====================
 
-``tests/gate/tb_glint_gate.sv`` runs a short channel program on glint_solver
+``tests/gate/tb_glint_solver_gate.sv`` runs a short channel program on glint_solver
 at the default parameters: four pops and four pushes per pass with ANL, ORL,
 XRL, SETB C, ADDC A,#D, SWAP A, a taken JZ over a trap byte and an SJMP back
 to 00h, two passes, eight input flits. The expected output flits are worked

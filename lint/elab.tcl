@@ -1,9 +1,11 @@
-# Elaboration checks of glint_solver for make elab: an unintended latch, an
+# Elaboration checks of one block for make elab: an unintended latch, an
 # undriven or multiply driven net, or a combinational loop each stops Yosys
-# with an error. Arguments: the output stem, then -G overrides.
-set out [lindex $argv 0]
-yosys read_slang -D SYNTHESIS -f rtl/glint_solver.f --top glint_solver {*}[lrange $argv 1 end]
-yosys hierarchy -check -top glint_solver
+# with an error. Arguments: the block's top module, the output stem, then -G
+# overrides.
+set block [lindex $argv 0]
+set out [lindex $argv 1]
+yosys read_slang -D SYNTHESIS -f rtl/$block.f --top $block {*}[lrange $argv 2 end]
+yosys hierarchy -check -top $block
 yosys proc
 # Every register of the block is an edge-triggered flop; a latch is a slip.
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr

@@ -1,10 +1,17 @@
 #!/usr/bin/env bash
 # Regression runner: builds every build of tests/cases/*.list with Verilator,
 # runs every run and known line on it, and prints one verdict per run.
+# Usage: regress.sh [BUILD ...] limits the run to the named builds;
+# REGRESS_TESTS (a regex on test names), REGRESS_SIM (build folder) and
+# REGRESS_VFLAGS (extra Verilator flags, e.g. coverage) serve make coverage
+# and make mutants.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
-sim=build/sim
+sim=${REGRESS_SIM:-build/sim}
+only_builds=" $* "
+test_filter=${REGRESS_TESTS:-.*}
+extra_vflags=${REGRESS_VFLAGS:-}
 logs=$sim/logs
 slots=$(nproc)
 # The benches' cycle watchdogs end a run long before this; the wall clock
@@ -44,7 +51,9 @@ for list in tests/cases/*.list; do
           all_match "-G[A-Za-z_][A-Za-z0-9_]*=$word" "${field[@]:4}"; then
           top[$name]=${field[2]}
           args[$name]="-f ${field[3]} ${field[*]:4}"
-          builds+=("$name")
+          if [[ $only_builds == "  " || $only_builds == *" $name "* ]]; then
+            builds+=("$name")
+          fi
         else
           bad_line "$where" "$line"
         fi
@@ -60,7 +69,10 @@ for list in tests/cases/*.list; do
         if ((${#field[@]} >= 4)) && [[ ${field[2]} =~ ^[A-Za-z0-9_]+$ &&
           ${field[3]} =~ ^[1-9][0-9]*$ && (${field[0]} == run || $reason =~ [^[:space:]]) ]] &&
           all_match "\+$word" "${field[@]:4}"; then
-          runs+=("$where ${field[*]}")
+          if [[ $only_builds == "  " || $only_builds == *" ${field[1]} "* ]] &&
+            [[ ${field[2]} =~ ^($test_filter)$ ]]; then
+            runs+=("$where ${field[*]}")
+          fi
         else
           bad_line "$where" "$line"
         fi
@@ -81,10 +93,11 @@ for name in "${builds[@]}"; do
   wait_for_slot
   (
     rm -f "$sim/$name/V${top[$name]}"
-    # args holds plain words, split on purpose
+    # args and extra_vflags hold plain words, split on purpose. Each bench's
+    # file list starts with the file lists of the blocks it instantiates.
     verilator --binary --timing --assert -j 0 --x-initial unique --x-assign unique \
       --top-module "${top[$name]}" -Mdir "$sim/$name" lint/verilator.vlt \
-      -f rtl/glint_solver.f ${args[$name]} >"$logs/build_$name.log" 2>&1
+      $extra_vflags ${args[$name]} >"$logs/build_$name.log" 2>&1
     echo $? >"$logs/build_$name.rc"
   ) &
 done
@@ -115,9 +128,14 @@ for entry in "${runs[@]}"; do
       echo fail >"$log.verdict"
       exit
     fi
+    # A coverage build writes one data file per run, beside the run's log.
+    coverage_file=
+    if [[ $extra_vflags == *--coverage* ]]; then
+      coverage_file=+verilator+coverage+file+${log%.log}.dat
+    fi
     # plusargs holds plain words, split on purpose
     timeout -k 10 "$run_timeout" "$sim/$build/V${top[$build]}" +TEST="$test" +SEED="$seed" \
-      +verilator+rand+reset+2 +verilator+seed+"$seed" $plusargs </dev/null >"$log" 2>&1
+      +verilator+rand+reset+2 +verilator+seed+"$seed" $coverage_file $plusargs </dev/null >"$log" 2>&1
     status=$?
     verdict=fail
     if ((status == 124)); then
@@ -154,7 +172,7 @@ if ((known_fail + known_pass)); then
   echo "known: $known_fail still failing, $known_pass now passing (not counted below)"
 fi
 if ((run_count == 0)); then
-  echo "regress: no run line found in tests/cases/*.list"
+  echo "regress: no run line of tests/cases/*.list matched"
   failed=$((failed + 1))
 fi
 echo "$passed passed, $failed failed"

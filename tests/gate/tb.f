@@ -1,1 +1,2 @@
-tests/gate/tb_glint_gate.sv
+-f rtl/glint_solver.f
+tests/gate/tb_glint_solver_gate.sv

@@ -1,3 +1,4 @@
+-f rtl/glint_solver.f
 tests/common/glint_tb_pkg.sv
 tests/common/glint_code_store.sv
 tests/common/glint_sender_bfm.sv

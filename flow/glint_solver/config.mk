@@ -1,6 +1,6 @@
 # OpenROAD flow settings for glint_solver on sky130hd, read by the stock flow
-# through DESIGN_CONFIG (make pnr runs it in build/pnr/).
-GLINT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+# through DESIGN_CONFIG (make pnr runs it in build/pnr/glint_solver/).
+GLINT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../..)
 
 export DESIGN_NAME = glint_solver
 export PLATFORM    = sky130hd

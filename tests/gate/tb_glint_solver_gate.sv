@@ -1,9 +1,9 @@
-// tb_glint_gate: gate-level smoke bench of glint-solver. Runs a short channel
+// tb_glint_solver_gate: gate-level smoke bench of glint-solver. Runs a short channel
 // program on the synthesized or routed netlist (default parameters), started
 // from X, and checks that every control output is known from reset release
 // on, that pops and pushes stall and resume as specified, and that the output
 // flits leave in order with the values worked out by hand below.
-module tb_glint_gate;
+module tb_glint_solver_gate;
   localparam int unsigned CLK_HALF = 10;  // 20 ns, the 50 MHz clock
   localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned BENCH_TIMEOUT = 2000;
@@ -361,8 +361,9 @@ module tb_glint_gate;
     end
     load_program();
     load_flits();
-    $display("tb_glint_gate: test %s, seed %0d (unused: the stimulus is fixed), %0d program bytes",
-             test_name, seed, program_bytes);
+    $display(
+        "tb_glint_solver_gate: test %s, seed %0d (unused: the stimulus is fixed), %0d program bytes",
+        test_name, seed, program_bytes);
     rst_n = 1'b0;
     repeat (RESET_CYCLES) @(posedge clk);
     // Deassertion synchronous to clk_i, as the integrator's synchronizer makes it.

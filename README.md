@@ -74,7 +74,7 @@ update`), checks the tools, and runs the same command with an empty `HOME`.
 
 Outside CI:
 
-    make pnr     # stock OpenROAD flow, sky130hd, flow/config.mk, in build/pnr/
+    make pnr     # stock OpenROAD flow, sky130hd, flow/glint_solver/config.mk, in build/pnr/glint_solver/
     make gate    # gate-level smoke test of the routed netlist, Icarus, from X
 
 `make gate GATE_NETLIST=<path>/1_2_yosys.v` runs it on the synthesized
