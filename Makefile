@@ -60,23 +60,41 @@ pnr:
 	: "$${FLOW_HOME:?set FLOW_HOME to the flow folder of OpenROAD-flow-scripts}"
 	: "$${PDK_ROOT:?set PDK_ROOT to the folder holding sky130A}"
 	mkdir -p $(PNR)
-	$(MAKE) -C $(PNR) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/flow/$(BLOCK)/config.mk
+	TMPDIR=/tmp $(MAKE) -C $(PNR) -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(CURDIR)/flow/$(BLOCK)/config.mk
+	# Routed, DRC-clean, no negative setup or hold slack at any corner.
+	python3 flow/pnr_check.py $(PNR)
 
-# Gate-level test of the netlist of make pnr (GATE_NETLIST=.../1_2_yosys.v
-# for the synthesized one), in Icarus with the kit's cell models, from X.
+# Gate-level test of a netlist of make pnr (GATE_NETLIST=.../1_2_yosys.v for
+# the synthesized one), in Icarus with the kit's cell models, from X. Icarus
+# cannot run the reference model, so the bench's regression build (its build
+# line in tests/cases) runs on the RTL first, once per seed, and writes that
+# seed's program, stimulus and expected flits for the netlist run.
 GATE_NETLIST ?= $(PNR)/results/sky130hd/$(BLOCK)/base/6_final.v
 GATE_TOP     := tb_$(BLOCK)_gate
+GATE_SEEDS   ?= 1 2 3
+GATE         := build/gate/$(BLOCK)
 
 gate:
 	: "$${PDK_ROOT:?set PDK_ROOT to the folder holding sky130A}"
 	test -f $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST), run make pnr first"; exit 1; }
-	mkdir -p build/gate
+	mkdir -p $(GATE)
+	list=$$(sed 's/#.*//' tests/cases/*.list | awk '$$1 == "build" && $$3 == "$(GATE_TOP)" && !found++ { print $$4 }')
+	test -n "$$list" || { echo "gate: no regression build of $(GATE_TOP)"; exit 1; }
+	verilator --binary --timing --assert -j 0 --x-initial unique --x-assign unique --top-module $(GATE_TOP) \
+	  -Mdir $(GATE)/rtl $(VLT) -f $$list >$(GATE)/rtl_build.log
 	cells=$$PDK_ROOT/sky130A/libs.ref/sky130_fd_sc_hd/verilog
-	iverilog -g2012 -DFUNCTIONAL -DUNIT_DELAY=#1 -s $(GATE_TOP) -o build/gate/$(GATE_TOP).vvp \
+	iverilog -g2012 -DFUNCTIONAL -DUNIT_DELAY=#1 -s $(GATE_TOP) -o $(GATE)/$(GATE_TOP).vvp \
 	  -c tests/gate/$(BLOCK).icarus.f $$cells/primitives.v $$cells/sky130_fd_sc_hd.v $(GATE_NETLIST)
-	vvp -n build/gate/$(GATE_TOP).vvp | tee build/gate/$(GATE_TOP).log
-	grep -q '^TEST PASSED' build/gate/$(GATE_TOP).log
-	! grep -q 'TEST FAILED' build/gate/$(GATE_TOP).log
+	netlist=$$(basename $(GATE_NETLIST) .v)
+	for seed in $(GATE_SEEDS); do
+	  $(GATE)/rtl/V$(GATE_TOP) +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    +VECTORS_OUT=$(GATE)/vectors_$$seed.hex | tee $(GATE)/rtl_$$seed.log
+	  grep -q '^TEST PASSED' $(GATE)/rtl_$$seed.log
+	  vvp -n $(GATE)/$(GATE_TOP).vvp +SEED=$$seed +VECTORS=$(GATE)/vectors_$$seed.hex \
+	    | tee $(GATE)/$${netlist}_$$seed.log
+	  grep -q '^TEST PASSED' $(GATE)/$${netlist}_$$seed.log
+	  ! grep -q 'TEST FAILED' $(GATE)/$${netlist}_$$seed.log
+	done
 
 clean:
 	rm -rf build/sim build/elab build/pnr build/gate

@@ -1,5 +1,6 @@
 # glint_solver timing constraints: one 50 MHz clock on sky130hd, every port
-# constrained against it with the budgets of the specification's Timing table.
+# constrained against it with the budgets, drive and load of the
+# specification's Timing section.
 set clk_period 20.0
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
@@ -23,3 +24,14 @@ set_input_delay [expr {0.2 * $clk_period}] -clock clk_i [get_ports rst_ni]
 # Every output comes from a flop; 20 % covers the wire to the partner and its
 # setup.
 set_output_delay [expr {0.2 * $clk_period}] -clock clk_i [all_outputs]
+
+# The block does not know what drives its inputs; a small standard buffer
+# stands for the partners' output stage and the program store's, so the input
+# paths are timed with a real transition instead of an ideal edge. clk_i is
+# left out: the integrator's clock tree drives it, and the clock is propagated
+# from this pin on.
+set_driving_cell -lib_cell sky130_fd_sc_hd__buf_2 -pin X [all_inputs -no_clocks]
+
+# Each output drives the wire to its partner and a few gate inputs there; 50 fF
+# stands for both, so the output paths are timed and buffered for a real net.
+set_load 0.05 [all_outputs]

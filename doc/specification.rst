@@ -657,6 +657,22 @@ the trip logic and, through ``halt``, the write enables; they have 16 ns. Long
 paths found by synthesis are pipelined in the RTL, never fixed by relaxing
 the clock.
 
+The budgets assume the following drive and load (``set_driving_cell`` and
+``set_load`` in the constraints):
+
+==========================  ===========================  ======================================
+ports                       assumption                   reason
+==========================  ===========================  ======================================
+every input but ``clk_i``   driven by                    stands for the partner's or the
+                            ``sky130_fd_sc_hd__buf_2``   store's output stage: a real
+                                                         transition, not an ideal edge
+``clk_i``                   no driving cell              driven by the integrator's clock
+                                                         tree; the clock is propagated from
+                                                         the pin
+every output                load 0.05 pF                 the wire to the partner and a few
+                                                         gate inputs there
+==========================  ===========================  ======================================
+
 Targets
 =======
 

@@ -387,36 +387,33 @@ reset asserted mid-stall with flits in flight     reset_mid_stall          fetch
                                                                            out_port: reset_mid
 ================================================  =======================  =============================
 
-Gate-level smoke test
-=====================
+Gate-level test
+===============
 
-``tests/gate/tb_glint_solver_gate.sv`` runs a short channel program on glint_solver
-at the default parameters: four pops and four pushes per pass with ANL, ORL,
-XRL, SETB C, ADDC A,#D, SWAP A, a taken JZ over a trap byte and an SJMP back
-to 00h, two passes, eight input flits. The expected output flits are worked
-out by hand from the instruction table. The sender sends every third cycle
-and the receiver returns credits every sixteenth, so pops stall on an empty
-buffer and pushes stall with no credit in hand. The bench checks that every
-control output (``psen_n_o``, ``address_o``, ``in_credit_o``,
-``out_valid_o``, ``out_data_o``, ``fail_safe_o``) is known from reset release
-on and at its reset value in cycle 0, that both stall kinds happen (seen on the
-ports: ``address_o`` held on a pop with the input buffer empty, or on
-MOV R7,A with no credit in hand) and each resumes in the cycle after its
-flit or credit, that no fetch leaves the 256-byte
-store, that no flit is sent without a credit, that the flits arrive in order
-with the expected values, that the sender holds its IN_CREDITS credits again
-at the end, and that ``fail_safe_o`` stays low. It has no internal names, so it runs on a
+``tests/gate/tb_glint_solver_gate.sv`` runs a route-locking scan on glint_solver
+at the default parameters: six pops (through MOV, ANL, ORL, XRL and ADDC
+A,R7) and three pushes per scan, every instruction of the table, JZ both
+ways. 240 random input bytes (30 % 00h, 30 % FFh), random sender gaps (short,
+and long every other 40 flits) and random credit holds (15 % of 40 to 150
+cycles), on the seed. The reference model gives the 120 expected output
+flits. The bench checks that the flits arrive in order with the model's
+values and no extra one; that every output is known from reset release on and
+at its reset value in cycle 0; that ``fail_safe_o`` stays low; that no fetch
+leaves the 256-byte store; that no flit leaves without a credit; that every
+stall, seen on the ports, ends in the cycle after its flit or credit, and both
+kinds occur; that the input buffer fills; and that the sender holds its
+IN_CREDITS credits again at the end. It has no internal names, so it runs on a
 netlist.
 
-- ``make gate``: Icarus Verilog with the kit's cell models (``primitives.v``
-  and ``sky130_fd_sc_hd.v``, ``-DFUNCTIONAL -DUNIT_DELAY=#1``) on the netlist
-  of ``make pnr`` (``6_final.v``; ``GATE_NETLIST`` names another, such as the
-  synthesized ``1_2_yosys.v``), started from X. It fails if ``PDK_ROOT`` is
-  not set or the netlist is missing. It is not part of ``make test``.
-- ``make test`` runs the same bench on the RTL through ``tests/cases/gate.list``
-  (build gate_rtl, test gate_smoke, seeds 1 to 3; the stimulus is fixed and
-  the seed only varies Verilator's random initial state), so that it stays
-  in lint and keeps passing.
+- ``make test`` runs it on the RTL (build gate_rtl, test route_scan, seeds 1
+  to 3), where ``glint_gate_vectors`` runs the model.
+- ``make gate`` runs the same build on the RTL once per seed, which writes
+  that seed's vectors to ``build/gate/<block>/``, then Icarus (the kit's cell
+  models, ``-DFUNCTIONAL -DUNIT_DELAY=#1``, from X) on the netlist of
+  ``make pnr`` (``6_final.v``, or ``GATE_NETLIST=.../1_2_yosys.v``); there
+  ``tests/gate/icarus/glint_gate_vectors.sv`` reads the file, since Icarus
+  cannot compile the class-based model. It fails if ``PDK_ROOT`` is not set
+  or the netlist or a vector file is missing. It is not part of ``make test``.
 
 Cover points
 ============

@@ -27,4 +27,6 @@ export DIE_AREA      = 0 0 200 200
 export CORE_AREA     = 10 10 190 190
 export PLACE_DENSITY = 0.6
 
-export NUM_CORES := $(shell nproc)
+# The layout shares the build machine with other jobs; four cores are enough
+# for a block this size.
+export NUM_CORES = 4
