@@ -7,7 +7,8 @@ SHELL       := bash
 # A block is a top module with its file list rtl/<top>.f.
 BLOCKS   := $(sort $(basename $(notdir $(wildcard rtl/*.f))))
 BLOCK    ?= glint_solver
-VLT      := lint/verilator.vlt
+# Waivers: the shared file and one per companion block, each with its reasons.
+VLT      := $(sort $(wildcard lint/*.vlt))
 SV_FILES := $(shell find rtl tests -name '*.sv' -o -name '*.svh' | sort)
 # Yosys's abc hangs on a long TMPDIR.
 YOSYS    := TMPDIR=/tmp yosys -q
@@ -36,22 +37,35 @@ lint:
 test:
 	bash tests/regress.sh
 
-# The default build, the odd-sized one the tests use and the smallest legal
-# one pass the checks; an out-of-range build must be refused.
+# Every block at its default build, its smallest legal one and the odd-sized
+# ones the tests use passes the checks; an out-of-range build must be refused
+# with the range message.
 elab:
 	mkdir -p $(ELAB)
 	# elab <block> <name> [-G P=V ...]: log and netlist in build/elab/<block>_<name>.*
 	elab() { $(YOSYS) -l $(ELAB)/$$1_$$2.log -p "tcl lint/elab.tcl $$1 $(ELAB)/$$1_$$2 $${*:3}"; }
+	# refuse <block> <parameter> <value> [-G P=V ...]
+	refuse() {
+	  if elab $$1 refuse_$$2_$$3 -G $$2=$$3 $${*:4} 2>/dev/null; then
+	    echo "elab: $$1 $$2=$$3 was accepted"; exit 1
+	  fi
+	  grep -q "$$2 = $$3 is outside" $(ELAB)/$$1_refuse_$$2_$$3.log
+	  echo "elab: $$1 $$2=$$3 refused, as it must be"
+	}
 	elab glint_solver default
 	elab glint_solver in3_out2 -G IN_CREDITS=3 -G OUT_CREDITS=2
 	elab glint_solver min -G IN_CREDITS=1 -G OUT_CREDITS=1 -G WDOG_CYCLES=16
-	for credits in 0 17; do
-	  if elab glint_solver refuse_in_credits_$$credits -G IN_CREDITS=$$credits 2>/dev/null; then
-	    echo "elab: IN_CREDITS=$$credits was accepted"; exit 1
-	  fi
-	  grep -q 'IN_CREDITS = '"$$credits"' is outside' $(ELAB)/glint_solver_refuse_in_credits_$$credits.log
-	  echo "elab: IN_CREDITS=$$credits refused, as it must be"
-	done
+	refuse glint_solver IN_CREDITS 0
+	refuse glint_solver IN_CREDITS 17
+	elab glint_vital_driver default
+	elab glint_vital_driver min -G NUM_OUTPUTS=1 -G HALF_PERIOD_CYCLES=4 -G READBACK_CYCLES=3 \
+	  -G REFRESH_CYCLES=16 -G SENDER_CREDITS=1
+	elab glint_vital_driver max -G NUM_OUTPUTS=8 -G HALF_PERIOD_CYCLES=65536 -G READBACK_CYCLES=65535 \
+	  -G REFRESH_CYCLES=16777216 -G SENDER_CREDITS=16
+	refuse glint_vital_driver NUM_OUTPUTS 0
+	refuse glint_vital_driver NUM_OUTPUTS 9
+	refuse glint_vital_driver READBACK_CYCLES 2
+	refuse glint_vital_driver READBACK_CYCLES 250
 
 # Layout of one block with the stock OpenROAD flow, outside CI.
 PNR := build/pnr/$(BLOCK)

@@ -651,11 +651,13 @@ port                                budget                    reason
 ``rst_ni`` (release)                input delay 20 % (4 ns)   launched by the integrator's reset
                                                               synchronizer; timed for recovery and
                                                               removal
-``readback_i``                      false path to the first   asynchronous to ``clk_i``: any arrival
-                                    synchronizer stage        is legal, metastability is resolved by
-                                                              the second stage, not by timing, and
-                                                              each bit is checked alone, so no skew
-                                                              bound between bits is needed
+``readback_i``                      no hold check; the wire   asynchronous to ``clk_i``: any arrival
+                                    to the first              is legal, metastability is resolved by
+                                    synchronizer stage at     the second stage, not by timing, and
+                                    most one period, with no  each bit is checked alone, so no skew
+                                    clock relation            bound between bits is needed; the
+                                                              bound only keeps a long route from
+                                                              going unnoticed
 all outputs                         output delay 20 % (4 ns)  the wire to the partner or the field
                                                               interface and its setup; every output
                                                               is a flop

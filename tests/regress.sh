@@ -96,7 +96,7 @@ for name in "${builds[@]}"; do
     # args and extra_vflags hold plain words, split on purpose. Each bench's
     # file list starts with the file lists of the blocks it instantiates.
     verilator --binary --timing --assert -j 0 --x-initial unique --x-assign unique \
-      --top-module "${top[$name]}" -Mdir "$sim/$name" lint/verilator.vlt \
+      --top-module "${top[$name]}" -Mdir "$sim/$name" lint/*.vlt \
       $extra_vflags ${args[$name]} >"$logs/build_$name.log" 2>&1
     echo $? >"$logs/build_$name.rc"
   ) &
