@@ -14,7 +14,7 @@ SV_FILES := $(shell find rtl tests -name '*.sv' -o -name '*.svh' | sort)
 YOSYS    := TMPDIR=/tmp yosys -q
 ELAB     := build/elab
 
-.PHONY: lint test elab pnr gate clean
+.PHONY: lint test elab coverage formal mutants pnr gate clean
 
 lint:
 	for block in $(BLOCKS); do
@@ -67,6 +67,11 @@ elab:
 	refuse glint_vital_driver READBACK_CYCLES 2
 	refuse glint_vital_driver READBACK_CYCLES 250
 
+# One-line RTL faults of tests/mutants/mutants.tsv, each planted in its own
+# copy under build/mutants/ and run against the test that must catch it.
+mutants:
+	bash tests/mutants/mutants.sh
+
 # Layout of one block with the stock OpenROAD flow, outside CI.
 PNR := build/pnr/$(BLOCK)
 
@@ -111,4 +116,4 @@ gate:
 	done
 
 clean:
-	rm -rf build/sim build/elab build/pnr build/gate
+	rm -rf build/sim build/elab build/coverage build/formal build/mutants build/pnr build/gate

@@ -1,0 +1,196 @@
+#!/usr/bin/env bash
+# make mutants: plants each one-line RTL fault of tests/mutants/mutants.tsv in
+# its own copy of the repository (build/mutants/<id>/), runs the test named for
+# it there, MUTANTS_JOBS (4) at a time, and prints one verdict per mutant; the
+# unmutated copy (build/mutants/base/) must pass the same tests. Argument draw
+# redraws the table's lines.
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+
+table=tests/mutants/mutants.tsv
+work=build/mutants
+slots=${MUTANTS_JOBS:-4}
+minimum=30
+waiver_limit=2
+per_kind=15
+units=(rtl/glint_pkg.sv rtl/glint_fetch_ctrl.sv rtl/glint_datapath.sv rtl/glint_in_port.sv
+  rtl/glint_out_port.sv rtl/glint_supervisor.sv)
+# Each mutant: one compiler process and one simulation at a time
+# (nproc, which sizes the runner's slots, obeys OMP_NUM_THREADS). -O0 builds
+# the benches about three times faster, and their runs are short.
+vflags='--build-jobs 1 --verilate-jobs 1 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0'
+
+# Candidate lines: a line of a unit that holds logic (an assignment, a
+# condition, a case, a loop header or a return), not a comment, a blank, a
+# declaration, a line of an assertion macro or of a simulation-only block,
+# the generate loop of assertion checks, or a case selector opened on the
+# line before its operands. Kind: data in the datapath and on the byte paths of
+# the other units, control elsewhere. Prints file, line, kind and text.
+candidates() {
+  awk '
+    FNR == 1 { in_macro = 0; in_sim = 0 }
+    {
+      text = $0
+      sub(/\/\/.*/, "", text)
+      if (text ~ /^[ \t]*`ifndef SYNTHESIS/) { in_sim = 1; next }
+      if (in_sim) { if (text ~ /^[ \t]*`endif/) in_sim = 0; next }
+      if (!in_macro && text ~ /^[ \t]*`GLINT_/) { in_macro = 1; depth = 0 }
+      if (in_macro) {
+        depth += gsub(/\(/, "(", text) - gsub(/\)/, ")", text)
+        if (depth <= 0) in_macro = 0
+        next
+      }
+      if (text ~ /^[ \t]*$/ || text ~ /genvar|\(\{[ \t]*$/) next
+      if (text ~ /^[ \t]*(localparam|parameter|typedef|input|output|module|package|import|function)[ \t]/) next
+      if (text ~ /^[ \t]*[A-Za-z_][A-Za-z0-9_:]*([ \t]*\[[^]]*\])*[ \t]+[A-Za-z_][A-Za-z0-9_]*([ \t]*\[[^]]*\])*[ \t]*;[ \t]*$/) next
+      if (text !~ /=|\?|(^|[^A-Za-z_])(if|case|for|return)[ \t]*\(|return /) next
+      kind = "control"
+      if (FILENAME ~ /glint_datapath/ || text ~ /buffer|in_data|head_data|out_data|push_data|imm_o|rel_o/) kind = "data"
+      gsub(/^[ \t]+|[ \t]+$/, "", $0)
+      printf "%s\t%d\t%s\t%s\n", FILENAME, FNR, kind, $0
+    }' "${units[@]}"
+}
+
+# A fixed pseudo-random stream (AES-CTR keystream of a fixed pass phrase), as
+# the coreutils manual suggests for a repeatable shuf.
+random_source() {
+  openssl enc -aes-256-ctr -md sha256 -pass pass:glint-solver-mutants -nosalt </dev/zero 2>/dev/null
+}
+
+if [[ ${1:-} == draw ]]; then
+  for kind in control data; do
+    candidates | awk -F'\t' -v kind="$kind" '$3 == kind' | shuf -n "$per_kind" --random-source=<(random_source)
+  done
+  exit
+fi
+
+# Rows: id file line kind old new build test expect reason, tab-separated.
+ids=() errors=0 control_rows=0 waived_rows=0
+declare -A row_file row_line row_kind row_old row_new row_build row_test row_expect row_reason
+declare -A base_tests
+bad_row() {
+  echo "ERROR       $table: $1"
+  errors=$((errors + 1))
+}
+while IFS=$'\t' read -r id file line kind old new build test expect reason extra; do
+  [[ -z $id || $id == \#* ]] && continue
+  if [[ -n ${extra:-} || -z ${reason:-} || ! $id =~ ^m[0-9]+$ || -n ${row_file[$id]+set} ||
+    " ${units[*]} " != *" $file "* || ! $line =~ ^[1-9][0-9]*$ || ! $kind =~ ^(control|data)$ ||
+    ! $expect =~ ^(killed|equivalent|waived)$ || -z $old || $old == "$new" ]]; then
+    bad_row "cannot parse the row of $id"
+    continue
+  fi
+  if [[ $expect == waived && $reason == - ]]; then bad_row "$id is waived without a reason"; fi
+  if [[ $expect == equivalent && ! -f tests/mutants/$id.eqy ]]; then bad_row "$id has no tests/mutants/$id.eqy"; fi
+  ids+=("$id")
+  [[ $kind == control ]] && control_rows=$((control_rows + 1))
+  [[ $expect == waived ]] && waived_rows=$((waived_rows + 1))
+  row_file[$id]=$file row_line[$id]=$line row_kind[$id]=$kind row_old[$id]=$old row_new[$id]=$new
+  row_build[$id]=$build row_test[$id]=$test row_expect[$id]=$expect row_reason[$id]=$reason
+  if [[ $expect != equivalent ]]; then base_tests[$build]+="${base_tests[$build]:+|}$test"; fi
+done <"$table"
+if ((${#ids[@]} < minimum)); then bad_row "${#ids[@]} mutants, fewer than $minimum"; fi
+if ((control_rows * 2 != ${#ids[@]})); then bad_row "control mutants are not half of them"; fi
+if ((waived_rows > waiver_limit)); then bad_row "more than $waiver_limit waived"; fi
+table_errors=$errors
+
+# Copies the sources the runner needs into $1; plants the row's fault if $2 is given.
+make_copy() {
+  local dir=$1 id=${2:-} text
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl tests lint "$dir/"
+  [[ -z $id ]] && return 0
+  cp -r rtl "$dir/gold"
+  text=$(sed -n "${row_line[$id]}p" "${row_file[$id]}")
+  if [[ $text != *"${row_old[$id]}"* || ${text#*"${row_old[$id]}"} == *"${row_old[$id]}"* ]]; then
+    echo "old text is not on ${row_file[$id]}:${row_line[$id]} exactly once"
+    return 1
+  fi
+  NEW_LINE=${text/"${row_old[$id]}"/"${row_new[$id]}"} LINE_NO=${row_line[$id]} \
+    awk 'FNR == ENVIRON["LINE_NO"] { print ENVIRON["NEW_LINE"]; next } { print }' \
+    "${row_file[$id]}" >"$dir/${row_file[$id]}"
+}
+
+# Runs tests $3 of build $2 in copy $1, and prints its verdict: passed,
+# killed (a run failed by a check or a bench watchdog), or error. The logs
+# stay; the model build goes, since thirty of them fill gigabytes.
+run_tests() {
+  local dir=$1 build=$2 tests=$3 sim=$1/sim/$2 log=$1/regress_$2.log status
+  (cd "$dir" && OMP_NUM_THREADS=1 REGRESS_SIM=sim/$build REGRESS_TESTS=$tests \
+    REGRESS_VFLAGS=$vflags bash tests/regress.sh "$build") >"$log" 2>&1
+  status=$?
+  rm -rf "${sim:?}/$build"
+  if grep -q -E '^FAIL +(build|cannot parse)|no run line' "$log"; then
+    echo "error: no run or no build, see $log"
+  elif grep -q 'regress: killed after' "$sim/logs/"*.log; then
+    echo "error: wall-clock time-out, see $log"
+  elif ((status == 0)); then
+    echo passed
+  elif grep -q -E 'TEST FAILED|%Error' "$sim/logs/"[0-9]*.log; then
+    echo "killed: $(grep -h -E 'ERROR|%Error' "$sim/logs/"[0-9]*.log | head -1 | cut -c1-120)"
+  else
+    echo "error: failed without a check, see $log"
+  fi
+}
+
+# One mutant: a killed mutant fails its test; an equivalent one passes eqy.
+run_mutant() {
+  local id=$1 dir=$work/$1 result
+  if ! result=$(make_copy "$dir" "$id"); then
+    echo "error: $result"
+  elif [[ ${row_expect[$id]} == equivalent ]]; then
+    if (cd "$dir" && TMPDIR=/tmp eqy -f "../../../tests/mutants/$id.eqy" -d eqy) >"$dir/eqy.log" 2>&1; then
+      echo equivalent
+    else
+      echo "error: eqy found no proof, see $dir/eqy.log"
+    fi
+  else
+    run_tests "$dir" "${row_build[$id]}" "${row_test[$id]}"
+  fi
+}
+
+wait_for_slot() {
+  while (($(jobs -rp | wc -l) >= slots)); do wait -n; done
+}
+
+mkdir -p "$work"
+if ((table_errors == 0)); then
+  make_copy "$work/base"
+  for build in "${!base_tests[@]}"; do
+    wait_for_slot
+    run_tests "$work/base" "$build" "${base_tests[$build]}" >"$work/base/verdict_$build" &
+  done
+  for id in "${ids[@]}"; do
+    wait_for_slot
+    run_mutant "$id" >"$work/$id.verdict" &
+  done
+  wait
+fi
+
+killed=0 survived=0 equivalent=0 waived=0
+declare -A base_failed
+for build in "${!base_tests[@]}"; do
+  verdict=$(cat "$work/base/verdict_$build" 2>/dev/null)
+  if [[ $verdict != passed ]]; then
+    bad_row "unmutated copy, build $build (${base_tests[$build]}): ${verdict:-no verdict}"
+    base_failed[$build]=1
+  fi
+done
+for id in "${ids[@]}"; do
+  ((table_errors == 0)) || break
+  verdict=$(cat "$work/$id.verdict" 2>/dev/null)
+  where="${row_file[$id]}:${row_line[$id]} ${row_build[$id]} ${row_test[$id]}"
+  # A test that fails without the fault kills nothing.
+  if [[ -n ${base_failed[${row_build[$id]}]+set} ]]; then verdict="error: the unmutated copy fails"; fi
+  case ${row_expect[$id]}-${verdict%%:*} in
+    killed-killed | waived-killed) label=KILLED killed=$((killed + 1)) ;;
+    equivalent-equivalent) label=EQUIVALENT equivalent=$((equivalent + 1)) ;;
+    waived-passed) label=WAIVED waived=$((waived + 1)) ;;
+    *-passed) label=SURVIVED survived=$((survived + 1)) ;;
+    *) label=ERROR errors=$((errors + 1)) ;;
+  esac
+  printf '%-11s %s %s  %s\n' "$label" "$id" "$where" "${verdict#*: }"
+done
+echo "$killed killed, $survived survived, $equivalent equivalent, $waived waived, $errors errors"
+((survived == 0 && errors == 0))
