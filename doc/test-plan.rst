@@ -461,6 +461,24 @@ All are declared in ``tests/top/glint_retire_monitor.sv`` except
 cp_reset_mid_stall, which is declared in ``tests/top/tb_glint_solver.sv``
 (the reset task counts the event just before it drives ``rst_ni`` low).
 
+Mutants
+=======
+
+``make mutants`` runs the 30 one-line RTL faults of ``tests/mutants/mutants.tsv``
+(15 control, 15 data), drawn once with ``shuf`` from a fixed random source
+(``tests/mutants/mutants.sh draw`` repeats the draw) among the logic lines of
+the six units; the top is wiring only and is not drawn from. Each fault is
+planted in its own copy under ``build/mutants/<id>/``, never in ``rtl/``, and
+the test of ``tests/cases/*.list`` named in its row runs there; it must fail by
+a check or a bench watchdog, and the unmutated copy must pass the same tests.
+A build error, a wall-clock time-out, a survivor neither proved equivalent by
+eqy nor waived (at most two, with reasons) or fewer than 30 rows fails the
+target. Three rows are caught first by a design assertion: m11 (the reset
+value of the fetch address, which no port shows since the first fetch
+overwrites it) only by ``a_reset_values``; m16 and m21 also by the bench's
+own checks when assertions are off. m04 (a credit overflow in the cycle of a
+sent flit) is caught only by the supervisor bench's ``random`` test.
+
 Not yet built
 =============
 
