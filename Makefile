@@ -62,10 +62,47 @@ elab:
 	  -G REFRESH_CYCLES=16 -G SENDER_CREDITS=1
 	elab glint_vital_driver max -G NUM_OUTPUTS=8 -G HALF_PERIOD_CYCLES=65536 -G READBACK_CYCLES=65535 \
 	  -G REFRESH_CYCLES=16777216 -G SENDER_CREDITS=16
+	for delay in 0 1 2 3 4 5 6 7 8; do
+	  elab glint_lockstep d$$delay -G DELAY_CYCLES=$$delay
+	done
+	refuse glint_lockstep DELAY_CYCLES 9
 	refuse glint_vital_driver NUM_OUTPUTS 0
 	refuse glint_vital_driver NUM_OUTPUTS 9
 	refuse glint_vital_driver READBACK_CYCLES 2
 	refuse glint_vital_driver READBACK_CYCLES 250
+
+# Line, branch and expression coverage of the RTL over the whole regression,
+# and the cover points of every test plan; the regression itself must pass.
+COVERAGE := build/coverage
+
+coverage:
+	REGRESS_SIM=$(COVERAGE)/sim REGRESS_VFLAGS="--coverage-line --coverage-expr --coverage-user" \
+	  bash tests/regress.sh
+	python3 tests/coverage/check_coverage.py $(COVERAGE)/sim | tee $(COVERAGE)/report.txt
+
+# Proofs of the key control properties (tests/formal/glint_solver.sby): one
+# sby run per task, so that a failed task cannot hold up the others' job
+# slots; at most two solver processes at once. Work folders and logs in
+# build/formal/glint_solver_<task>.
+FORMAL     := build/formal
+FORMAL_SBY := tests/formal/glint_solver.sby
+
+formal:
+	mkdir -p $(FORMAL)
+	rm -rf $(FORMAL)/glint_solver_*
+	tasks=$$(sby --dumptasks $(FORMAL_SBY))
+	[[ -n $$tasks ]] || { echo "formal: no task in $(FORMAL_SBY)"; exit 1; }
+	failed=0
+	for task in $$tasks; do
+	  # sby exits non-zero on FAIL, UNKNOWN, TIMEOUT or ERROR; the status
+	  # file must say PASS as well, and a missing one fails.
+	  TMPDIR=/tmp sby -f -j 2 -d $(FORMAL)/glint_solver_$$task $(FORMAL_SBY) $$task \
+	    >$(FORMAL)/glint_solver_$$task.log 2>&1 || failed=1
+	  status=$$(cat $(FORMAL)/glint_solver_$$task/status 2>/dev/null || echo MISSING)
+	  echo "formal: $$task $$status"
+	  [[ $$status == PASS* ]] || failed=1
+	done
+	((failed == 0))
 
 # One-line RTL faults of tests/mutants/mutants.tsv, each planted in its own
 # copy under build/mutants/ and run against the test that must catch it.

@@ -864,7 +864,8 @@ values that the retired instruction left. The PC after an instruction is the
 ``retire_pc`` of the next retirement.
 
 ``stall`` follows the stall formula and is not gated by the run state: if the
-core halts while an R7 instruction is stalled, ``stall`` stays high for as
-long as the core is halted, although nothing retires, pops or pushes then. A
+core halts while an R7 instruction is stalled, ``stall`` stays high until the
+formula clears (the ports keep accepting flits and credits after a trip, so a
+flit or a credit can end it), although nothing retires, pops or pushes then. A
 measurement that subtracts stall cycles, such as the scan count, must count
 only cycles in which the core runs (``fail_safe_o`` low).

@@ -418,9 +418,24 @@ netlist.
 Cover points
 ============
 
-There is no coverage target yet: ``make coverage``, ``make formal`` and
-``make mutants`` are not built. The cover properties below are declared in
-the top-level bench, but no make target reads them today.
+``make coverage`` rebuilds every build of ``tests/cases/*.list`` in
+``build/coverage/`` with ``--coverage-line --coverage-expr --coverage-user``
+and runs the whole regression, which must pass; ``tests/coverage/check_coverage.py``
+then merges the data of every run. Per RTL file and per block (``rtl/<top>.f``)
+it counts lines (every block of statements, each decision arm included) and
+branches (every if/else, case and ``?:`` arm and every expression-coverage
+term, the only point a continuous assign gets); each block needs 90 % of both,
+and every name in a "Cover points" table of ``doc/*.rst`` must be hit.
+Benches, assertions and toggle coverage are not counted. Each exclusion in
+``tests/coverage/exclusions.txt`` carries its reason: the unreachable
+``default`` arm of the carry update, and files in which Verilator places no
+point (the wiring-only top, and the packages). The simulator places no point
+in the package function ``glint_pkg::decode_opcode``; its arms are counted as
+the bins ``cg_decode.cp_opcode.*`` below, a covergroup on the decoder's input
+bound into glint_fetch_ctrl (``tests/common/glint_decode_coverage.sv``) whose
+bins follow the specification's opcode map.
+
+The cover properties and bins below are declared in the benches.
 
 Separately, the retire monitor counts each event by the same name, and some
 tests require their events from those counts: instr_each (the three branch
@@ -455,11 +470,78 @@ cp_trip_in_overflow              trip on an input overflow
 cp_trip_out_credit_overflow      trip on a credit overflow
 cp_trip_watchdog                 watchdog trip
 cp_wdog_last_cycle               flit in the last permitted watchdog cycle
+cg_decode.cp_opcode.mov_a_imm    decoded: MOV A,#D (74h)
+cg_decode.cp_opcode.addc_a_imm   decoded: ADDC A,#D (34h)
+cg_decode.cp_opcode.swap_a       decoded: SWAP A (C4h)
+cg_decode.cp_opcode.clr_c        decoded: CLR C (C3h)
+cg_decode.cp_opcode.setb_c       decoded: SETB C (D3h)
+cg_decode.cp_opcode.sjmp         decoded: SJMP rel (80h)
+cg_decode.cp_opcode.jz           decoded: JZ rel (60h)
+cg_decode.cp_opcode.mov_rn_a     decoded: MOV Rn,A, n = 0 to 6 (F8h-FEh)
+cg_decode.cp_opcode.mov_r7_a     decoded: MOV R7,A (FFh)
+cg_decode.cp_opcode.mov_a_rn     decoded: MOV A,Rn, n = 0 to 6 (E8h-EEh)
+cg_decode.cp_opcode.mov_a_r7     decoded: MOV A,R7 (EFh)
+cg_decode.cp_opcode.addc_a_rn    decoded: ADDC A,Rn, n = 0 to 6 (38h-3Eh)
+cg_decode.cp_opcode.addc_a_r7    decoded: ADDC A,R7 (3Fh)
+cg_decode.cp_opcode.orl_a_rn     decoded: ORL A,Rn, n = 0 to 6 (48h-4Eh)
+cg_decode.cp_opcode.orl_a_r7     decoded: ORL A,R7 (4Fh)
+cg_decode.cp_opcode.anl_a_rn     decoded: ANL A,Rn, n = 0 to 6 (58h-5Eh)
+cg_decode.cp_opcode.anl_a_r7     decoded: ANL A,R7 (5Fh)
+cg_decode.cp_opcode.xrl_a_rn     decoded: XRL A,Rn, n = 0 to 6 (68h-6Eh)
+cg_decode.cp_opcode.xrl_a_r7     decoded: XRL A,R7 (6Fh)
+cg_decode.cp_opcode.illegal      decoded: any other opcode
 ===============================  =============================================
 
 All are declared in ``tests/top/glint_retire_monitor.sv`` except
 cp_reset_mid_stall, which is declared in ``tests/top/tb_glint_solver.sv``
 (the reset task counts the event just before it drives ``rst_ni`` low).
+
+Formal
+======
+
+``make formal`` runs SymbiYosys on ``tests/formal/glint_solver.sby``, one task per
+property group and parameter set, on the whole glint_solver with the checker
+``glint_solver_checker`` bound in. ``code_i``, ``in_valid_i``, ``in_data_i``,
+``out_credit_i`` and, after cycle 0, ``rst_ni`` are free; the only assumption is
+the first reset. Every proof is unbounded (k-induction with yices; PDR for the
+input flit order): output credits, input credit conservation and flit order,
+the fail-safe state and trip priority, the stall freeze, the illegal opcode
+trip, the watchdog trip cycle and the branch target, at the default and at
+IN_CREDITS = 3, OUT_CREDITS = 2, and the watchdog at WDOG_CYCLES = 16, 4096 and
+16,777,216. Two cover tasks reach every antecedent. Each property is also
+concurrent SVA in the same checker, run by ``tests/cases/formal_sva.list`` on
+29 top-level tests. Not proved: the illegal-opcode and branch groups at
+IN_CREDITS = 3, OUT_CREDITS = 2 (they do not depend on the credit counts), and
+the RTL's own assertions, which sby does not read (they are under ``ifndef
+SYNTHESIS``).
+
+=====  ==============================================  =====================  ======
+group  proves                                          parameters             engine
+=====  ==============================================  =====================  ======
+p1     no flit without a credit in hand (a credit      default, 3/2           k-ind.
+       pulsed in t usable from t + 1); credits in
+       hand at most OUT_CREDITS; an excess credit
+       trips
+p2     occupancy + sender's credits + pending pulse    default, 3/2           PDR
+       = IN_CREDITS; one credit pulse per pop, the
+       next cycle; an honored flit is kept unchanged
+       and leaves in order
+p3     in fail-safe no flit, no credit, no fetch, no   default, 3/2           k-ind.
+       retire, address held; ``fail_safe_o`` rises
+       the cycle after the first cause and holds;
+       the recorded cause follows the priority and
+       holds
+p4     the stall formula; a stall changes no           default, 3/2           k-ind.
+       architectural or pipeline state, moves no
+       flit or credit; no pop on an empty buffer
+p5     an illegal opcode never retires and trips in    default                k-ind.
+       its execute cycle
+p6     the watchdog trips in the cycle of the          WDOG_CYCLES 16, 4096,  k-ind.
+       Watchdog table, neither earlier nor later       16,777,216
+p7     a taken branch loads (opcode address + 2 +      default                k-ind.
+       rel) mod 256; a not-taken JZ + 2; Z = (ACC
+       = 0)
+=====  ==============================================  =====================  ======
 
 Mutants
 =======

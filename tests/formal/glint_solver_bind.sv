@@ -1,0 +1,40 @@
+// Binds the property checker into every glint_solver, on its ports, its
+// observation points and the unit state that the properties name.
+bind glint_solver glint_solver_checker #(
+    .IN_CREDITS (IN_CREDITS),
+    .OUT_CREDITS(OUT_CREDITS),
+    .WDOG_CYCLES(WDOG_CYCLES)
+) u_formal_checker (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .address_i          (address_o),
+    .psen_n_i           (psen_n_o),
+    .code_i             (code_i),
+    .in_valid_i         (in_valid_i),
+    .in_data_i          (in_data_i),
+    .in_credit_i        (in_credit_o),
+    .out_valid_i        (out_valid_o),
+    .out_credit_i       (out_credit_i),
+    .fail_safe_i        (fail_safe_o),
+    .retire_i           (retire),
+    .stall_i            (stall),
+    .acc_i              (acc),
+    .carry_i            (carry),
+    .zero_i             (zero),
+    .trip_cause_i       (trip_cause),
+    .halt_i             (halt),
+    .pop_i              (pop),
+    .push_i             (push),
+    .in_head_data_i     (in_head_data),
+    .fetch_reg_i        (u_fetch_ctrl.fetch_reg_q),
+    .fetch_valid_i      (u_fetch_ctrl.fetch_valid_q),
+    .fetch_addr_i       (u_fetch_ctrl.fetch_addr_q),
+    .phase_i            (u_fetch_ctrl.phase_q),
+    .held_opcode_i      (u_fetch_ctrl.held_opcode_q),
+    .held_pc_i          (u_fetch_ctrl.held_pc_q),
+    .regs_i             (u_datapath.regs_q),
+    .in_occupancy_i     (u_in_port.occupancy_q),
+    .in_sender_credits_i(u_in_port.sender_credits_q),
+    .out_credits_i      (u_out_port.credits_q),
+    .wdog_count_i       (u_supervisor.wdog_count_q)
+);

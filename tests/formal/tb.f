@@ -1,0 +1,3 @@
+-f tests/top/tb.f
+tests/formal/glint_solver_checker.sv
+tests/formal/glint_solver_bind.sv
