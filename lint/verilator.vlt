@@ -16,3 +16,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/glint_solver.sv" -match "*: 'trip_cause'"
 // A unit or bench built on its own uses only some of the package's shared
 // constants; the whole design uses them all.
 lint_off -rule UNUSEDPARAM -file "*rtl/glint_pkg.sv"
+
+// The simulator expands a covergroup into members of its own (option,
+// type_option, bin counts) that nothing reads. The file has no other signal
+// than its four inputs, which the covergroup reads.
+lint_off -rule UNUSEDSIGNAL -file "*tests/common/glint_decode_coverage.sv"

@@ -7,3 +7,4 @@ tests/top/glint_top_env_pkg.sv
 tests/top/glint_retire_monitor.sv
 tests/top/glint_out_scoreboard.sv
 tests/top/tb_glint_solver.sv
+tests/common/glint_decode_coverage.sv
