@@ -77,7 +77,8 @@ Inside the comparator:
                                  +---------------------------+  primary_delayed
   (2), (3)  primary_obs -------->| u_compare                 |-------------------------+
                                  |  primary delay line       |  flag_a, flag_b         |
-  (5), (6)  shadow_obs  -------->|  lanes A and B per group  |----------------------+  |
+  (5), (6)  shadow_obs  -------->|  u_lane_<group>_<lane>:   |----------------------+  |
+                                 |  lanes A and B per group  |                      |  |
                                  +---------------------------+                      |  |
                                                ^                                    v  v
                                                | inject_a, inject_b        +---------------------+
@@ -98,9 +99,13 @@ glint_lockstep_delay      a delay line of D flop stages of any width, each
 glint_lockstep_in_delay   the delay line of the system's inputs to the shadow
                           (``u_stream_delay``) and the shadow reset release
                           chain
+glint_lockstep_lane       one compare lane of one group: the XOR of the
+                          group's bits with the lane's copy of the shadow's,
+                          the injection into that copy, the OR reduction and
+                          the flag; kept as its own hierarchy in synthesis
 glint_lockstep_compare    the delay line of the primary's bundle
-                          (``u_primary_delay``), two compare lanes per group
-                          with their injection inputs, the eight flag nets
+                          (``u_primary_delay``), the eight lane instances
+                          (``u_lane_<group>_<lane>``), the eight flag nets
 glint_lockstep_control    lane selection, trip collection and cause priority,
                           the fail-safe flop, the cause register, the
                           ``out_valid_o`` and ``out_data_o`` flops, the
@@ -235,7 +240,9 @@ Choices at the edges
 - No flit buffer and no credit count: the primary sends at most one flit per
   clock and each leaves exactly D + 1 clocks later.
 - Two compare lanes per group: a lane under self-test always has a twin
-  comparing real data, so no cycle is blind.
+  comparing real data, so no cycle is blind. The twins are separate
+  instances that synthesis keeps apart (see Separate lanes), so that no gate
+  is common to both.
 - The code byte is compared only while both solvers fetch: the store drives
   no defined byte while ``psen_n`` is high. Address and ``psen_n`` are
   compared in every cycle.
@@ -377,12 +384,13 @@ Compare groups
 ==============
 
 Each group has a vector of the bundle's bits (its own bit 0 first) and two
-identical lanes, A and B. A lane XORs the group's bits of ``primary_delayed``
-with those of its own copy of ``shadow_obs`` and ORs the result into its
-flag, ``flag_<group>_<lane>``: high when any compared bit differs. The copy
-differs from ``shadow_obs`` only while the self-test injects into that lane
-(see Self-test). The group index is the bit of the group vectors
-(``ls_group_vec_t``) that belongs to the group.
+identical lanes, A and B, each an instance of glint_lockstep_lane,
+``u_compare.u_lane_<group>_<lane>``. A lane XORs the group's bits of
+``primary_delayed`` with those of its own copy of ``shadow_obs`` and ORs the
+result into its flag, ``flag_<group>_<lane>``: high when any compared bit
+differs. The copy differs from ``shadow_obs`` only while the self-test
+injects into that lane (see Self-test). The group index is the bit of the
+group vectors (``ls_group_vec_t``) that belongs to the group.
 
 ===================  =====  =====================  ===============================  ==============
 group                index  group bits             compared                         injected bit
@@ -408,7 +416,37 @@ output channel (OC)  3      [0] valid,             every cycle                  
 - Output data is compared whether or not a flit is valid: it is a flop that
   holds between flits in both solvers.
 - The lanes compute the same function of the same operands, except for their
-  injection inputs; these keep synthesis from merging them.
+  injection inputs. That alone does not keep them apart: a flat synthesis
+  shares the XOR of every bit but the injected one, and parts of the OR
+  trees, between the twins, and one stuck gate there blinds both.
+
+Separate lanes
+--------------
+
+Each lane is its own glint_lockstep_lane instance, and synthesis keeps it as
+its own hierarchy: the two lanes of a group share no gate, only their
+operands (the ``primary_delayed`` flops and the shadow's inputs), whose
+faults show as differences. Each lane has its own XOR for each of its
+group's bits, its own OR tree and, in the code-bus group, its own decode of
+"both fetch": 2 x 35 compared bits, each with an XOR of its own.
+
+============================  ===============================================
+what keeps the lanes apart    how
+============================  ===============================================
+``keep_hierarchy`` attribute  on the glint_lockstep_lane module: Yosys's
+                              flatten leaves each lane instance a cell of its
+                              own, and no optimization crosses its boundary
+SYNTH_KEEP_MODULES            the block's flow settings name the eight lane
+                              modules as the slang frontend names them (the
+                              module's name, ``$`` and the instance's path),
+                              and the flow marks them to keep once more
+============================  ===============================================
+
+``make pnr BLOCK=glint_lockstep`` checks it: its synthesis stops with "No
+such module" if one of the eight lane modules is missing or renamed. In its
+netlists every lane's cells carry the lane's instance name, so a shared gate
+would show. ``make elab`` reads the design flat, so its loop and driver
+checks see through the lanes.
 
 Release rule
 ============
@@ -731,11 +769,13 @@ real difference in another group h   flags         quiet         yes, MM_<h>
 lane A stuck quiet, no difference    quiet         quiet         yes, ST_<g>_A
 ===================================  ============  ============  ======================
 
-What it proves: for each lane, that the XOR of the group's bit 0, the
-lane's OR reduction and its flag net work, and that the control unit sees
-the flag. What it does not prove: the XORs of the group's other bits, each
-of which the twin lane also computes, so that a blind bit needs two faults;
-and the logic after the flags (lane select, trip OR, fail-safe flop, release
+What it proves: for each lane, that the XOR of the group's bit 0 with the
+injection, its path through the lane's OR reduction and the lane's flag net
+work, and that the control unit sees the flag. What it does not prove: the
+XORs of the group's other bits (and the code-bus lane's fetch decode); each
+lane has its own, in an instance that synthesis keeps apart from its twin
+(see Separate lanes), so that a blind bit needs a fault in each lane; and
+the logic after the flags (lane select, trip OR, fail-safe flop, release
 gate), which a passing self-test cannot exercise without tripping. A lane
 stuck flagging is not latent: it trips at once with its group's cause.
 
@@ -922,6 +962,31 @@ shadow_rst_no    out  1               the shadow's reset (see Reset and shadow
 
 Owns ``u_stream_delay`` and the D-flop release chain.
 
+glint_lockstep_lane
+-------------------
+
+Parameter GROUP (``ls_group_e``). The width W of the operands follows from
+it: 1 for the fail-safe and input-credit groups, 24 for the code bus, 9 for
+the output channel. The unit is combinational; its ``clk_i`` and ``rst_ni``
+serve its assertions only.
+
+==========  ===  =======  ====================================================
+port        dir  type     meaning
+==========  ===  =======  ====================================================
+primary_i   in   [W-1:0]  the group's bits of ``primary_delayed``, bit 0 first
+shadow_i    in   [W-1:0]  the group's bits of ``shadow_obs``
+inject_i    in   1        flip bit 0 of the lane's copy of ``shadow_i``
+flag_o      out  1        comb; a compared bit differs
+==========  ===  =======  ====================================================
+
+The lane's copy is ``shadow_i`` with bit 0 flipped while ``inject_i`` is
+high, which is ``ls_inject_mask`` restricted to the group. In the code-bus
+lane the code byte counts only while ``psen_n`` is low in ``primary_i`` and
+in the copy, decoded in the lane. The module carries ``keep_hierarchy`` (see
+Separate lanes). Instances: ``u_compare.u_lane_<group>_<lane>``, with
+``<group>`` one of ``fail_safe``, ``code_bus``, ``in_credit``,
+``out_channel`` and ``<lane>`` ``a`` or ``b``.
+
 glint_lockstep_compare
 ----------------------
 
@@ -939,13 +1004,14 @@ flag_a_o            out  ls_group_vec_t  comb; lane A flags, bit g for group g
 flag_b_o            out  ls_group_vec_t  comb; lane B flags
 ==================  ===  ==============  ===========================================
 
-Owns ``u_primary_delay`` and the eight lanes. Each lane's flag is computed
-once, into its named net (``flag_fail_safe_a``, ``flag_fail_safe_b``,
-``flag_code_bus_a``, ``flag_code_bus_b``, ``flag_in_credit_a``,
-``flag_in_credit_b``, ``flag_out_channel_a``, ``flag_out_channel_b``), and
-that net is the only source of its bit of ``flag_a_o`` or ``flag_b_o``. The
-lane's copy of the shadow operand is ``shadow_i xor
-ls_inject_mask(inject_<lane>_i)``.
+Owns ``u_primary_delay`` and the eight lane instances. Each lane takes its
+group's fields of ``primary_delayed_o`` and ``shadow_i`` and its group's bit
+of ``inject_a_i`` or ``inject_b_i``; its ``flag_o`` drives its named net
+(``flag_fail_safe_a``, ``flag_fail_safe_b``, ``flag_code_bus_a``,
+``flag_code_bus_b``, ``flag_in_credit_a``, ``flag_in_credit_b``,
+``flag_out_channel_a``, ``flag_out_channel_b``), and that net is the only
+source of its bit of ``flag_a_o`` or ``flag_b_o``. Lane L's copies of the
+shadow operand together are ``shadow_i xor ls_inject_mask(inject_<L>_i)``.
 
 glint_lockstep_control
 ----------------------
@@ -1031,7 +1097,9 @@ A bench reaches a lane by a hierarchical force on its flag net, for example
 ``force dut.u_compare.flag_code_bus_a = 1'b0;``, and undoes it with
 ``release``. Forcing the net to 0 makes the lane blind, a latent fault that
 only the self-test can find. The nets must keep their names, and no logic
-may read a lane's reduction except through its flag net.
+may read a lane's reduction except through its flag net. A lane's own
+assertions read its result inside the lane, so a force blinds the lane for
+the control unit without firing them.
 
 Assertions
 ==========
@@ -1050,6 +1118,11 @@ a_shadow_reset_release         glint_lockstep_in_delay   ``shadow_rst_no`` is hi
                                                          when ``rst_ni`` is high at it and at the D
                                                          edges before
 a_shadow_in_reset              glint_lockstep_in_delay   in reset, ``shadow_rst_no`` is low
+a_equal_operands               glint_lockstep_lane       with equal operands, the lane flags exactly
+                                                         while it injects
+a_other_bit_flags              glint_lockstep_lane       a difference on a bit compared in this cycle,
+                                                         other than bit 0, flags, whatever the
+                                                         injection
 a_one_injection                glint_lockstep_compare    at most one bit set in ``inject_a_i`` and
                                                          ``inject_b_i`` together
 a_lanes_agree                  glint_lockstep_compare    in a group neither of whose lanes takes an
@@ -1137,7 +1210,7 @@ Paths, longest first:
 No false path or multicycle path is needed. A long path found by synthesis
 is fixed in the RTL, never by relaxing the clock. ``make pnr BLOCK=glint_lockstep``
 lays out the default build (D = 2), a small block: its flow settings set
-the die area.
+the die area and keep the lanes' hierarchy (see Separate lanes).
 
 Targets
 =======

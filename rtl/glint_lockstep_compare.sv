@@ -1,6 +1,6 @@
 // glint_lockstep_compare: delays the primary's observation bundle by
-// DELAY_CYCLES and compares it with the shadow's in two lanes per compare
-// group; each lane takes the self-test's injection on its own copy.
+// DELAY_CYCLES and compares it with the shadow's in two lane instances per
+// compare group; each lane takes the self-test's injection on its own copy.
 `include "glint_assert.svh"
 
 module glint_lockstep_compare
@@ -34,48 +34,108 @@ module glint_lockstep_compare
       .data_o(primary_delayed_o)
   );
 
-  // Each lane XORs the delayed primary with its own copy of the shadow. A
-  // copy differs from shadow_i only in the bit 0 of a group under self-test,
-  // and that injection input is what keeps the two lanes distinct logic.
-  ls_obs_t shadow_lane_a;
-  ls_obs_t shadow_lane_b;
-  ls_obs_t diff_lane_a;
-  ls_obs_t diff_lane_b;
-  logic    fetch_lane_a;
-  logic    fetch_lane_b;
-
   // The lane flags: the bench's force points, and the only path from a
   // lane's reduction to the control unit.
-  logic    flag_fail_safe_a;
-  logic    flag_fail_safe_b;
-  logic    flag_code_bus_a;
-  logic    flag_code_bus_b;
-  logic    flag_in_credit_a;
-  logic    flag_in_credit_b;
-  logic    flag_out_channel_a;
-  logic    flag_out_channel_b;
+  logic flag_fail_safe_a;
+  logic flag_fail_safe_b;
+  logic flag_code_bus_a;
+  logic flag_code_bus_b;
+  logic flag_in_credit_a;
+  logic flag_in_credit_b;
+  logic flag_out_channel_a;
+  logic flag_out_channel_b;
 
-  assign shadow_lane_a = shadow_i ^ ls_inject_mask(inject_a_i);
-  assign shadow_lane_b = shadow_i ^ ls_inject_mask(inject_b_i);
-  assign diff_lane_a = primary_delayed_o ^ shadow_lane_a;
-  assign diff_lane_b = primary_delayed_o ^ shadow_lane_b;
+  // Two lanes per group, each a glint_lockstep_lane instance that synthesis
+  // keeps as its own hierarchy, so the twins share no gate. Each XORs the
+  // delayed primary's bits of its group with its own copy of the shadow's,
+  // and that copy takes the lane's injection.
+  glint_lockstep_lane #(
+      .GROUP(LS_GROUP_FAIL_SAFE)
+  ) u_lane_fail_safe_a (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .primary_i(primary_delayed_o.fail_safe),
+      .shadow_i (shadow_i.fail_safe),
+      .inject_i (inject_a_i[LS_GROUP_FAIL_SAFE]),
+      .flag_o   (flag_fail_safe_a)
+  );
 
-  // The store drives no defined byte while psen_n is high, so the code byte
-  // counts only while both solvers fetch; if only one fetches, psen_n itself
-  // already differs.
-  assign fetch_lane_a = !primary_delayed_o.code_bus.psen_n && !shadow_lane_a.code_bus.psen_n;
-  assign fetch_lane_b = !primary_delayed_o.code_bus.psen_n && !shadow_lane_b.code_bus.psen_n;
+  glint_lockstep_lane #(
+      .GROUP(LS_GROUP_FAIL_SAFE)
+  ) u_lane_fail_safe_b (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .primary_i(primary_delayed_o.fail_safe),
+      .shadow_i (shadow_i.fail_safe),
+      .inject_i (inject_b_i[LS_GROUP_FAIL_SAFE]),
+      .flag_o   (flag_fail_safe_b)
+  );
 
-  assign flag_fail_safe_a = diff_lane_a.fail_safe;
-  assign flag_fail_safe_b = diff_lane_b.fail_safe;
-  assign flag_code_bus_a = (|{diff_lane_a.code_bus.psen_n, diff_lane_a.code_bus.address}) ||
-      (fetch_lane_a && (|diff_lane_a.code_bus.code));
-  assign flag_code_bus_b = (|{diff_lane_b.code_bus.psen_n, diff_lane_b.code_bus.address}) ||
-      (fetch_lane_b && (|diff_lane_b.code_bus.code));
-  assign flag_in_credit_a = diff_lane_a.in_credit;
-  assign flag_in_credit_b = diff_lane_b.in_credit;
-  assign flag_out_channel_a = |diff_lane_a.out_channel;
-  assign flag_out_channel_b = |diff_lane_b.out_channel;
+  glint_lockstep_lane #(
+      .GROUP(LS_GROUP_CODE_BUS)
+  ) u_lane_code_bus_a (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .primary_i(primary_delayed_o.code_bus),
+      .shadow_i (shadow_i.code_bus),
+      .inject_i (inject_a_i[LS_GROUP_CODE_BUS]),
+      .flag_o   (flag_code_bus_a)
+  );
+
+  glint_lockstep_lane #(
+      .GROUP(LS_GROUP_CODE_BUS)
+  ) u_lane_code_bus_b (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .primary_i(primary_delayed_o.code_bus),
+      .shadow_i (shadow_i.code_bus),
+      .inject_i (inject_b_i[LS_GROUP_CODE_BUS]),
+      .flag_o   (flag_code_bus_b)
+  );
+
+  glint_lockstep_lane #(
+      .GROUP(LS_GROUP_IN_CREDIT)
+  ) u_lane_in_credit_a (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .primary_i(primary_delayed_o.in_credit),
+      .shadow_i (shadow_i.in_credit),
+      .inject_i (inject_a_i[LS_GROUP_IN_CREDIT]),
+      .flag_o   (flag_in_credit_a)
+  );
+
+  glint_lockstep_lane #(
+      .GROUP(LS_GROUP_IN_CREDIT)
+  ) u_lane_in_credit_b (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .primary_i(primary_delayed_o.in_credit),
+      .shadow_i (shadow_i.in_credit),
+      .inject_i (inject_b_i[LS_GROUP_IN_CREDIT]),
+      .flag_o   (flag_in_credit_b)
+  );
+
+  glint_lockstep_lane #(
+      .GROUP(LS_GROUP_OUT_CHANNEL)
+  ) u_lane_out_channel_a (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .primary_i(primary_delayed_o.out_channel),
+      .shadow_i (shadow_i.out_channel),
+      .inject_i (inject_a_i[LS_GROUP_OUT_CHANNEL]),
+      .flag_o   (flag_out_channel_a)
+  );
+
+  glint_lockstep_lane #(
+      .GROUP(LS_GROUP_OUT_CHANNEL)
+  ) u_lane_out_channel_b (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .primary_i(primary_delayed_o.out_channel),
+      .shadow_i (shadow_i.out_channel),
+      .inject_i (inject_b_i[LS_GROUP_OUT_CHANNEL]),
+      .flag_o   (flag_out_channel_b)
+  );
 
   assign flag_a_o[LS_GROUP_FAIL_SAFE] = flag_fail_safe_a;
   assign flag_a_o[LS_GROUP_CODE_BUS] = flag_code_bus_a;

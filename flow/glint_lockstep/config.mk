@@ -16,6 +16,16 @@ export SYNTH_HDL_FRONTEND = slang
 # Without -noabc, abc turns the adders into slow ripple chains on sky130hd.
 export SYNTH_ARGS = -noabc
 
+# The two compare lanes of a group compute the same function of the same
+# operands except for the injection, and a flat synthesis shares their gates,
+# so that one stuck gate would blind both twins. glint_lockstep_lane carries
+# keep_hierarchy, which flatten honours; the flow marks each of the eight lane
+# instances again by the module name the slang frontend gives it, and stops
+# with "No such module" if one is missing or renamed.
+LANE_GROUPS := fail_safe code_bus in_credit out_channel
+LANE_NAMES  := a b
+export SYNTH_KEEP_MODULES = $(foreach group,$(LANE_GROUPS),$(foreach lane,$(LANE_NAMES),glint_lockstep_lane$$glint_lockstep.u_compare.u_lane_$(group)_$(lane)))
+
 # Sign-off at the slow and the fast corner named in the specification.
 SKY130HD_LIB := $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib
 export CORNERS        = slow fast
