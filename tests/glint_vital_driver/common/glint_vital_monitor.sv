@@ -1,10 +1,11 @@
 // glint_vital_monitor: compares every port and observation net of
 // glint_vital_driver with glint_vital_model in every cycle, the model fed
-// with the driver's inputs as sampled at each clock edge. Both benches of the
-// driver instantiate it and read the cycle and event records it keeps.
+// with the driver's inputs as sampled at each clock edge. The benches' harness
+// instantiates it; the benches read the cycle and event records it keeps.
 module glint_vital_monitor
   import glint_bench_pkg::*;
   import glint_vital_model_pkg::*;
+  import glint_vital_bench_pkg::NEVER;
 #(
     parameter  int unsigned NUM_OUTPUTS        = 8,
     parameter  int unsigned HALF_PERIOD_CYCLES = 250,
@@ -49,8 +50,6 @@ module glint_vital_monitor
     input logic [NUM_OUTPUTS-1:0]               run_i,
     input logic                                 stop_all_i
 );
-  localparam int unsigned NEVER = 32'hFFFF_FFFF;
-
   // Set by the bench before the first clock edge.
   glint_bench_checker checks;
   glint_vital_model model;

@@ -7,6 +7,7 @@ module tb_glint_vital_system
   import glint_tb_pkg::*;
   import glint_bench_pkg::*;
   import glint_vital_model_pkg::*;
+  import glint_vital_bench_pkg::*;
 #(
     parameter int unsigned IN_CREDITS         = 4,
     parameter int unsigned OUT_CREDITS        = 4,
@@ -19,24 +20,9 @@ module tb_glint_vital_system
   import glint_pkg::TRIP_ILLEGAL_OPCODE;
   import glint_pkg::TRIP_WATCHDOG;
 
-  localparam int unsigned CLK_HALF = 5;
-  localparam int unsigned CLOCK_PERIOD = 2 * CLK_HALF;
-  // Stimulus is applied this long after a clock edge, when every flop of the
-  // edge has settled; the input feed acts one step later.
-  localparam int unsigned DRIVE_DELAY = 2;
-  localparam int unsigned RESET_CYCLES = 3;
-  localparam int unsigned MAX_ERRORS = 20;
-  localparam int unsigned DEFAULT_CYCLE_LIMIT = 100_000;
-  localparam int unsigned NEVER = 32'hFFFF_FFFF;
   localparam int unsigned PERIOD = 2 * HALF_PERIOD_CYCLES;
   // The driver's sender is the solver's output port.
   localparam int unsigned SENDER_CREDITS = OUT_CREDITS;
-  localparam int unsigned PHASE_W = vm_index_width(HALF_PERIOD_CYCLES);
-  localparam int unsigned SETTLE_W = vm_count_width(READBACK_CYCLES);
-  localparam int unsigned CREDIT_W = vm_count_width(SENDER_CREDITS);
-  localparam int unsigned FRESH_W = vm_count_width(REFRESH_CYCLES);
-  localparam int unsigned FIELD_LATENCY_MAX = (READBACK_CYCLES - 3 < 5) ? READBACK_CYCLES - 3 : 5;
-  localparam int unsigned JITTER_PERCENT = 50;
   // The scan program: the point byte that sends it to the illegal opcode,
   // and the constant the command is XORed with.
   localparam bit [7:0] TRIP_BYTE = 8'hC3;
@@ -50,10 +36,11 @@ module tb_glint_vital_system
   localparam int unsigned STOP_WATCH_CYCLES = 4 * PERIOD + 8;
 
   // ---------------------------------------------------------------------------
-  // Clock, reset, solver, driver and their partners
+  // Clock, reset, solver, the driver's harness and their partners
   // ---------------------------------------------------------------------------
 
   logic                   clk;
+  // From the harness: the reset of solver, sender, driver and field.
   logic                   rst_n;
   logic [           14:0] address;
   logic                   psen_n;
@@ -66,22 +53,14 @@ module tb_glint_vital_system
   logic                   out_credit;
   logic                   fail_safe;
   logic                   healthy;
-  logic [NUM_OUTPUTS-1:0] readback;
   logic [NUM_OUTPUTS-1:0] drive;
   logic                   master_enable;
   logic                   stale;
-  logic [NUM_OUTPUTS-1:0] open_fault;
-  logic [NUM_OUTPUTS-1:0] stuck_on_fault;
   logic                   protocol_fault;
   logic                   health_lost;
 
   // healthy_i is the solver's fail_safe_o inverted, as the integrator wires it.
   assign healthy = !fail_safe;
-
-  initial begin
-    clk = 1'b0;
-    forever #(CLK_HALF) clk = ~clk;
-  end
 
   glint_code_store u_code_store (
       .clk_i    (clk),
@@ -119,108 +98,34 @@ module tb_glint_vital_system
       .fail_safe_o (fail_safe)
   );
 
-  glint_vital_driver #(
+  glint_vital_harness #(
       .NUM_OUTPUTS       (NUM_OUTPUTS),
       .HALF_PERIOD_CYCLES(HALF_PERIOD_CYCLES),
       .READBACK_CYCLES   (READBACK_CYCLES),
       .REFRESH_CYCLES    (REFRESH_CYCLES),
       .SENDER_CREDITS    (SENDER_CREDITS)
-  ) u_driver (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
+  ) u_harness (
+      .clk_o           (clk),
+      .rst_no          (rst_n),
       .cmd_valid_i     (out_valid),
       .cmd_data_i      (out_data),
-      .cmd_credit_o    (out_credit),
       .healthy_i       (healthy),
-      .readback_i      (readback),
+      .cmd_credit_o    (out_credit),
       .drive_o         (drive),
       .master_enable_o (master_enable),
       .stale_o         (stale),
-      .open_fault_o    (open_fault),
-      .stuck_on_fault_o(stuck_on_fault),
+      // The per-output fault flags: the monitor and the harness's
+      // expect_no_flags check them, no system test reads them itself.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .open_fault_o    (),
+      .stuck_on_fault_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .protocol_fault_o(protocol_fault),
       .health_lost_o   (health_lost)
   );
 
-  glint_vital_field_model #(
-      .NUM_OUTPUTS (NUM_OUTPUTS),
-      .CLOCK_PERIOD(CLOCK_PERIOD)
-  ) u_field (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .drive_i   (drive),
-      .readback_o(readback)
-  );
-
-  // The driver's observation nets (its specification, "Observation points").
-  logic [NUM_OUTPUTS-1:0]               obs_cmd;
-  logic [   CREDIT_W-1:0]               obs_sender_credits;
-  logic                                 obs_flit_taken;
-  logic                                 obs_protocol_violation;
-  logic [    FRESH_W-1:0]               obs_fresh_count;
-  logic                                 obs_expired;
-  logic [NUM_OUTPUTS-1:0]               obs_readback_sync;
-  logic [NUM_OUTPUTS-1:0][SETTLE_W-1:0] obs_settle_count;
-  logic [NUM_OUTPUTS-1:0]               obs_open_detect;
-  logic [NUM_OUTPUTS-1:0]               obs_stuck_on_detect;
-  logic [NUM_OUTPUTS-1:0][ PHASE_W-1:0] obs_phase_count;
-  logic [    PHASE_W-1:0]               obs_master_phase_count;
-  logic [NUM_OUTPUTS-1:0]               obs_run;
-  logic                                 obs_stop_all;
-
-  assign obs_cmd                = u_driver.cmd;
-  assign obs_sender_credits     = u_driver.sender_credits;
-  assign obs_flit_taken         = u_driver.flit_taken;
-  assign obs_protocol_violation = u_driver.protocol_violation;
-  assign obs_fresh_count        = u_driver.fresh_count;
-  assign obs_expired            = u_driver.expired;
-  assign obs_readback_sync      = u_driver.readback_sync;
-  assign obs_settle_count       = u_driver.settle_count;
-  assign obs_open_detect        = u_driver.open_detect;
-  assign obs_stuck_on_detect    = u_driver.stuck_on_detect;
-  assign obs_phase_count        = u_driver.phase_count;
-  assign obs_master_phase_count = u_driver.master_phase_count;
-  assign obs_run                = u_driver.run;
-  assign obs_stop_all           = u_driver.stop_all;
-
-  glint_vital_monitor #(
-      .NUM_OUTPUTS       (NUM_OUTPUTS),
-      .HALF_PERIOD_CYCLES(HALF_PERIOD_CYCLES),
-      .READBACK_CYCLES   (READBACK_CYCLES),
-      .REFRESH_CYCLES    (REFRESH_CYCLES),
-      .SENDER_CREDITS    (SENDER_CREDITS)
-  ) u_monitor (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .cmd_valid_i         (out_valid),
-      .cmd_data_i          (out_data),
-      .healthy_i           (healthy),
-      .readback_i          (readback),
-      .cmd_credit_i        (out_credit),
-      .drive_i             (drive),
-      .master_enable_i     (master_enable),
-      .stale_i             (stale),
-      .open_fault_i        (open_fault),
-      .stuck_on_fault_i    (stuck_on_fault),
-      .protocol_fault_i    (protocol_fault),
-      .health_lost_i       (health_lost),
-      .cmd_i               (obs_cmd),
-      .sender_credits_i    (obs_sender_credits),
-      .flit_taken_i        (obs_flit_taken),
-      .protocol_violation_i(obs_protocol_violation),
-      .fresh_count_i       (obs_fresh_count),
-      .expired_i           (obs_expired),
-      .readback_sync_i     (obs_readback_sync),
-      .settle_count_i      (obs_settle_count),
-      .open_detect_i       (obs_open_detect),
-      .stuck_on_detect_i   (obs_stuck_on_detect),
-      .phase_count_i       (obs_phase_count),
-      .master_phase_count_i(obs_master_phase_count),
-      .run_i               (obs_run),
-      .stop_all_i          (obs_stop_all)
-  );
-
-  // Counts, error messages and the pass rule; built first thing at time 0.
+  // Counts, error messages and the pass rule; handed out by the harness first
+  // thing at time 0.
   glint_bench_checker       checks;
 
   // ---------------------------------------------------------------------------
@@ -279,7 +184,7 @@ module tb_glint_vital_system
       end
       if (out_valid === 1'b1) begin
         flits_seen++;
-        last_out_cycle = u_monitor.cycle;
+        last_out_cycle = u_harness.u_monitor.cycle;
       end
       push_expected = 1'b0;
       if (u_solver.retire === 1'b1) begin
@@ -309,40 +214,15 @@ module tb_glint_vital_system
   // Handshake and stop checks from the bench side
   // ---------------------------------------------------------------------------
 
-  // Credits the solver holds, from the channel: a pulse of cycle t counts
-  // from t+1, and a flit spends one.
-  int unsigned port_credits_q;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_credits_q <= OUT_CREDITS;
-    end else begin
-      port_credits_q <= port_credits_q - int'(out_valid === 1'b1 && port_credits_q != 0) +
-          int'(out_credit === 1'b1);
-    end
-  end
-
+  // The harness counts the credits the solver holds, from the channel, and
+  // checks the credit pulses and the stop after healthy_i falls.
   a_flit_has_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> port_credits_q != 0)
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> u_harness.port_credits_q != 0)
   else checks.report_error("the solver sent a command flit without a credit");
-
-  a_credit_after_flit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (out_valid && port_credits_q != 0) |=> out_credit)
-  else checks.report_error("no cmd_credit_o in the cycle after a command flit");
-
-  a_credit_only_after_flit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(out_valid && port_credits_q != 0) |=> !out_credit)
-  else checks.report_error("cmd_credit_o without a command flit in the cycle before");
 
   a_no_flit_in_fail_safe :
   assert property (@(posedge clk) disable iff (!rst_n) !(out_valid && fail_safe))
   else checks.report_error("a command flit while fail_safe_o");
-
-  a_stop_after_fail_safe :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fail_safe |=> (drive == '0 && !master_enable))
-  else checks.report_error("a drive or the master enable ran the cycle after fail_safe_o");
 
   a_no_protocol_fault :
   assert property (@(posedge clk) disable iff (!rst_n) !protocol_fault)
@@ -358,18 +238,21 @@ module tb_glint_vital_system
 
   cp_sys_command_change :
   cover property (@(posedge clk) disable iff (!rst_n)
-      obs_flit_taken && out_data[NUM_OUTPUTS-1:0] != obs_cmd);
+      u_harness.obs_flit_taken && out_data[NUM_OUTPUTS-1:0] != u_harness.obs_cmd);
 
   cp_sys_trip_illegal :
   cover property (@(posedge clk) disable iff (!rst_n)
-      (!fail_safe && !obs_stop_all) ##1 (fail_safe && u_solver.trip_cause == TRIP_ILLEGAL_OPCODE));
+      (!fail_safe && !u_harness.obs_stop_all) ##1
+      (fail_safe && u_solver.trip_cause == TRIP_ILLEGAL_OPCODE));
 
   cp_sys_trip_watchdog :
   cover property (@(posedge clk) disable iff (!rst_n)
-      (!fail_safe && !obs_stop_all) ##1 (fail_safe && u_solver.trip_cause == TRIP_WATCHDOG));
+      (!fail_safe && !u_harness.obs_stop_all) ##1
+      (fail_safe && u_solver.trip_cause == TRIP_WATCHDOG));
 
   cp_sys_stale :
-  cover property (@(posedge clk) disable iff (!rst_n) !obs_expired ##1 (obs_expired && !fail_safe));
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !u_harness.obs_expired ##1 (u_harness.obs_expired && !fail_safe));
 
   cp_sys_reset_in_scan :
   cover property (@(posedge clk) $changed(resets_in_scan));
@@ -380,7 +263,6 @@ module tb_glint_vital_system
 
   string       test_name;
   int unsigned seed;
-  bit          cycle_limit_set;
 
   // The input feed: track, point and request bytes in turn, random, with the
   // trip byte kept out of the point slot unless a trip is asked for.
@@ -388,68 +270,6 @@ module tb_glint_vital_system
   bit          trip_asked;
   int unsigned feed_slot;
   int unsigned bytes_fed;
-
-  function automatic void set_cycle_limit(input int unsigned cycles);
-    checks.max_cycles = checks.total_cycles + cycles;
-    cycle_limit_set   = 1'b1;
-  endfunction
-
-  function automatic int unsigned now();
-    return u_monitor.cycle;
-  endfunction
-
-  // Moves on by whole cycles, to the drive point after an edge; zero cycles
-  // stays where it is, so that the drive point never slips.
-  task automatic tick(input int unsigned cycles = 1);
-    if (cycles == 0) return;
-    repeat (cycles) @(posedge clk);
-    #(DRIVE_DELAY);
-  endtask
-
-  task automatic wait_cycle(input int unsigned target);
-    while (now() < target) tick();
-  endtask
-
-  function automatic void expect_bit(input string what, input logic actual, input logic expected);
-    checks.check_bit(what, actual, expected);
-  endfunction
-
-  function automatic void expect_number(input string what, input logic [31:0] actual,
-                                        input logic [31:0] expected);
-    checks.check_count++;
-    if (actual !== expected) begin
-      checks.report_mismatch(what, $sformatf("%0d", actual), $sformatf("%0d", expected));
-    end
-  endfunction
-
-  function automatic bit all_stopped();
-    return drive === '0 && master_enable === 1'b0;
-  endfunction
-
-  function automatic void expect_all_stopped(input string what);
-    checks.check_count++;
-    if (!all_stopped()) begin
-      checks.report_error(
-          $sformatf(
-          "%s: drive_o %b, master_enable_o %b, expected all low", what, drive, master_enable));
-    end
-  endfunction
-
-  function automatic void expect_no_flags(input string what);
-    checks.check_count++;
-    if (stale !== 1'b0 || protocol_fault !== 1'b0 || health_lost !== 1'b0 || open_fault !== '0 ||
-        stuck_on_fault !== '0) begin
-      checks.report_error($sformatf(
-                          "%s: flags stale %b protocol %b health %b open %b stuck-on %b",
-                          what,
-                          stale,
-                          protocol_fault,
-                          health_lost,
-                          open_fault,
-                          stuck_on_fault
-                          ));
-    end
-  endfunction
 
   function automatic bit [7:0] next_feed_byte();
     bit [7:0] value;
@@ -513,40 +333,24 @@ module tb_glint_vital_system
     return prog;
   endfunction
 
-  function automatic void field_defaults();
-    for (int unsigned n = 0; n < NUM_OUTPUTS; n++) begin
-      u_field.set_latency(n, $urandom_range(FIELD_LATENCY_MAX, 0));
-    end
-    u_field.set_jitter(JITTER_PERCENT);
-  endfunction
-
   // Called just after a clock edge: rst_ni falls inside this cycle, never on
   // an edge, for solver, driver, sender and field together.
   task automatic begin_reset();
-    int unsigned offset;
     if (rst_n !== 1'b1) return;
-    offset = $urandom_range(CLOCK_PERIOD - 2, DRIVE_DELAY + 1);
-    // never on the falling edge, where the monitor samples
-    if (offset == CLK_HALF) offset++;
-    // offset is above DRIVE_DELAY
-    /* verilator lint_off ZERODLY */
-    #(offset - DRIVE_DELAY);
-    /* verilator lint_on ZERODLY */
-    if (obs_run != '0 && (out_valid === 1'b1 || out_credit === 1'b1 || in_valid === 1'b1 ||
-                          in_credit === 1'b1)) begin
+    u_harness.wait_reset_point();
+    if (u_harness.obs_run != '0 && (out_valid === 1'b1 || out_credit === 1'b1 ||
+                                    in_valid === 1'b1 || in_credit === 1'b1)) begin
       resets_in_scan++;
     end
-    rst_n = 1'b0;
-    checks.reset_n = 1'b0;
+    u_harness.enter_reset();
     #1;
-    expect_all_stopped("at once when rst_ni fell");
+    u_harness.expect_all_stopped("at once when rst_ni fell");
   endtask
 
   task automatic end_reset(input int unsigned hold);
     repeat (hold) @(posedge clk);
     #(DRIVE_DELAY);
-    rst_n = 1'b1;
-    checks.reset_n = 1'b1;
+    u_harness.leave_reset();
   endtask
 
   // A fresh start of the scan program with the feed on.
@@ -556,7 +360,7 @@ module tb_glint_vital_system
     prog = scan_program();
     u_code_store.load(prog.image);
     isa_model.load(prog);
-    field_defaults();
+    u_harness.field_defaults();
     u_sender.set_gaps(0, SENDER_GAP_MAX);
     trip_asked = 1'b0;
     feed_on = 1'b1;
@@ -570,7 +374,7 @@ module tb_glint_vital_system
     target = flits_seen + count;
     waited = 0;
     while (flits_seen < target && waited < limit) begin
-      tick();
+      u_harness.tick();
       waited++;
     end
     if (flits_seen < target) begin
@@ -592,20 +396,20 @@ module tb_glint_vital_system
     int unsigned flits_before;
     waited = 0;
     while (fail_safe !== 1'b1 && waited < limit) begin
-      tick();
+      u_harness.tick();
       waited++;
     end
     if (fail_safe !== 1'b1) begin
       checks.report_error($sformatf("%s: no trip within %0d cycles", what, limit));
       return;
     end
-    health_cycle = now();
+    health_cycle = u_harness.now();
     flits_before = flits_seen;
-    expect_bit($sformatf("%s: health_lost_o in h", what), health_lost, 1'b0);
+    u_harness.expect_bit($sformatf("%s: health_lost_o in h", what), health_lost, 1'b0);
     for (int unsigned cycle = 1; cycle <= STOP_WATCH_CYCLES; cycle++) begin
-      tick();
+      u_harness.tick();
       checks.check_count++;
-      if (!all_stopped() || health_lost !== 1'b1 || fail_safe !== 1'b1) begin
+      if (!u_harness.all_stopped() || health_lost !== 1'b1 || fail_safe !== 1'b1) begin
         checks.report_error($sformatf(
                             "%s: in h+%0d drive_o %b, master_enable_o %b, health_lost_o %b, fail_safe_o %b",
                             what,
@@ -617,8 +421,8 @@ module tb_glint_vital_system
                             ));
       end
     end
-    expect_number($sformatf("%s: flits after the trip", what), 32'(flits_seen - flits_before),
-                  32'(0));
+    u_harness.expect_number($sformatf("%s: flits after the trip", what),
+                            32'(flits_seen - flits_before), 32'(0));
     $display(
         "%s: healthy_i low in cycle %0d, every drive and the master enable low from %0d for %0d cycles",
         what, health_cycle, health_cycle + 1, STOP_WATCH_CYCLES);
@@ -636,7 +440,7 @@ module tb_glint_vital_system
     int unsigned deenergized[NUM_OUTPUTS];
     logic [NUM_OUTPUTS-1:0] previous_cmd;
     int unsigned scans;
-    set_cycle_limit(NUM_SCANS * CYCLES_PER_SCAN + 1000);
+    u_harness.set_cycle_limit(NUM_SCANS * CYCLES_PER_SCAN + 1000);
     start_scan();
     foreach (energized[n]) begin
       energized[n]   = 0;
@@ -644,22 +448,22 @@ module tb_glint_vital_system
     end
     previous_cmd = '0;
     scans = 0;
-    while (scans < NUM_SCANS && now() < NUM_SCANS * CYCLES_PER_SCAN) begin
-      tick();
+    while (scans < NUM_SCANS && u_harness.now() < NUM_SCANS * CYCLES_PER_SCAN) begin
+      u_harness.tick();
       if (out_valid === 1'b1) scans++;
       for (int unsigned n = 0; n < NUM_OUTPUTS; n++) begin
-        if (obs_cmd[n] === 1'b1 && !previous_cmd[n]) energized[n]++;
-        if (obs_cmd[n] === 1'b0 && previous_cmd[n]) deenergized[n]++;
+        if (u_harness.obs_cmd[n] === 1'b1 && !previous_cmd[n]) energized[n]++;
+        if (u_harness.obs_cmd[n] === 1'b0 && previous_cmd[n]) deenergized[n]++;
       end
-      previous_cmd = obs_cmd;
+      previous_cmd = u_harness.obs_cmd;
       if (fail_safe === 1'b1) begin
         checks.report_error("the solver tripped during the scan");
         break;
       end
     end
-    tick(READBACK_CYCLES + 4);
-    expect_no_flags("after the scans");
-    expect_number("scans", 32'(scans), 32'(NUM_SCANS));
+    u_harness.tick(READBACK_CYCLES + 4);
+    u_harness.expect_no_flags("after the scans");
+    u_harness.expect_number("scans", 32'(scans), 32'(NUM_SCANS));
     for (int unsigned n = 0; n < NUM_OUTPUTS; n++) begin
       if (energized[n] == 0 || deenergized[n] == 0) begin
         checks.report_error(
@@ -670,13 +474,13 @@ module tb_glint_vital_system
     end
     $display(
         "sys_scan: %0d scans, %0d input bytes, %0d command flits predicted and seen, %0d drive edges",
-        scans, bytes_fed, pushes_predicted, u_monitor.edges_total);
+        scans, bytes_fed, pushes_predicted, u_harness.u_monitor.edges_total);
   endtask
 
   task automatic t_sys_trip_illegal();
     glint_retire_t info;
     int unsigned   scans;
-    set_cycle_limit(100 * 80 + STOP_WATCH_CYCLES + 2000);
+    u_harness.set_cycle_limit(100 * 80 + STOP_WATCH_CYCLES + 2000);
     start_scan();
     scans = $urandom_range(80, 20);
     wait_flits(scans, scans * 80);
@@ -693,7 +497,7 @@ module tb_glint_vital_system
                           info.opcode
                           ));
     end
-    expect_bit("protocol_fault_o after the trip", protocol_fault, 1'b0);
+    u_harness.expect_bit("protocol_fault_o after the trip", protocol_fault, 1'b0);
     $display("sys_trip_illegal: tripped after %0d scans", scans);
   endtask
 
@@ -701,7 +505,7 @@ module tb_glint_vital_system
     glint_retire_t info;
     int unsigned   scans;
     int unsigned   waited;
-    set_cycle_limit(100 * 80 + WDOG_CYCLES + STOP_WATCH_CYCLES + 2000);
+    u_harness.set_cycle_limit(100 * 80 + WDOG_CYCLES + STOP_WATCH_CYCLES + 2000);
     start_scan();
     scans = $urandom_range(60, 10);
     wait_flits(scans, scans * 80);
@@ -709,21 +513,21 @@ module tb_glint_vital_system
     feed_on = 1'b0;
     waited  = 0;
     while (fail_safe !== 1'b1 && waited < WDOG_CYCLES + 400) begin
-      tick();
+      u_harness.tick();
       waited++;
-      if (fail_safe !== 1'b1 && (!healthy || obs_stop_all === 1'b1)) begin
+      if (fail_safe !== 1'b1 && (!healthy || u_harness.obs_stop_all === 1'b1)) begin
         checks.report_error("the master enable stopped before the trip");
         break;
       end
     end
     // the watchdog trips in f + WDOG_CYCLES + 1 after the last flit in f;
     // fail_safe_o rises one cycle later
-    expect_number("fail_safe_o rise after the last command flit", 32'(now() - last_out_cycle),
-                  32'(WDOG_CYCLES + 2));
+    u_harness.expect_number("fail_safe_o rise after the last command flit",
+                            32'(u_harness.now() - last_out_cycle), 32'(WDOG_CYCLES + 2));
     if (REFRESH_CYCLES < WDOG_CYCLES) begin
       // the command has expired by then: only the master enable still runs
-      expect_bit("stale_o at the watchdog trip", stale, 1'b1);
-      expect_number("drive_o at the watchdog trip", 32'(drive), 32'(0));
+      u_harness.expect_bit("stale_o at the watchdog trip", stale, 1'b1);
+      u_harness.expect_number("drive_o at the watchdog trip", 32'(drive), 32'(0));
     end
     expect_stop_after_trip("sys_trip_watchdog", 4);
     if (u_solver.trip_cause !== TRIP_WATCHDOG) begin
@@ -747,7 +551,7 @@ module tb_glint_vital_system
     int unsigned master_edges;
     logic master_level;
     logic [NUM_OUTPUTS-1:0] command;
-    set_cycle_limit(100 * 80 + 2 * REFRESH_CYCLES + 4 * PERIOD + 4000);
+    u_harness.set_cycle_limit(100 * 80 + 2 * REFRESH_CYCLES + 4 * PERIOD + 4000);
     if (REFRESH_CYCLES + 2 * PERIOD + 200 >= WDOG_CYCLES) begin
       checks.report_error("sys_stale needs REFRESH_CYCLES well below WDOG_CYCLES");
       return;
@@ -756,21 +560,21 @@ module tb_glint_vital_system
     wait_flits($urandom_range(40, 10), 40 * 80);
     feed_on = 1'b0;
     // the last flit the solver can still send with the bytes it has
-    while (now() - u_monitor.last_flit_cycle < 100) tick();
-    last_flit = u_monitor.last_flit_cycle;
-    wait_cycle(last_flit + REFRESH_CYCLES);
-    expect_bit("expired in the last permitted cycle", obs_expired, 1'b0);
-    tick();
-    expect_bit("expired in f + R + 1", obs_expired, 1'b1);
-    tick();
-    expect_bit("stale_o in f + R + 2", stale, 1'b1);
-    tick();
-    expect_number("drive_o in f + R + 3", 32'(drive), 32'(0));
+    while (u_harness.now() - u_harness.u_monitor.last_flit_cycle < 100) u_harness.tick();
+    last_flit = u_harness.u_monitor.last_flit_cycle;
+    u_harness.wait_cycle(last_flit + REFRESH_CYCLES);
+    u_harness.expect_bit("expired in the last permitted cycle", u_harness.obs_expired, 1'b0);
+    u_harness.tick();
+    u_harness.expect_bit("expired in f + R + 1", u_harness.obs_expired, 1'b1);
+    u_harness.tick();
+    u_harness.expect_bit("stale_o in f + R + 2", stale, 1'b1);
+    u_harness.tick();
+    u_harness.expect_number("drive_o in f + R + 3", 32'(drive), 32'(0));
     master_edges = 0;
     master_level = master_enable;
     repeat (PERIOD + 2) begin
-      tick();
-      expect_number("drive_o after the expiry", 32'(drive), 32'(0));
+      u_harness.tick();
+      u_harness.expect_number("drive_o after the expiry", 32'(drive), 32'(0));
       if (master_enable !== master_level) master_edges++;
       master_level = master_enable;
     end
@@ -779,20 +583,21 @@ module tb_glint_vital_system
     // after its flit (a command of no output shows nothing)
     feed_on = 1'b1;
     flit_cycle = NEVER;
-    while (flit_cycle == NEVER && now() < last_flit + REFRESH_CYCLES + 4 * PERIOD + 2000) begin
-      tick();
+    while (flit_cycle == NEVER &&
+           u_harness.now() < last_flit + REFRESH_CYCLES + 4 * PERIOD + 2000) begin
+      u_harness.tick();
       if (out_valid === 1'b1 && out_data[NUM_OUTPUTS-1:0] != '0) begin
-        flit_cycle = now();
+        flit_cycle = u_harness.now();
         command = out_data[NUM_OUTPUTS-1:0];
       end
     end
-    expect_bit("a command flit after the pause", flit_cycle != NEVER, 1'b1);
-    tick();
-    expect_number("drive_o one clock after the next flit", 32'(drive), 32'(0));
-    tick();
-    expect_number("drive_o two clocks after the next flit", 32'(drive), 32'(command));
-    expect_bit("stale_o stays high", stale, 1'b1);
-    expect_bit("fail_safe_o", fail_safe, 1'b0);
+    u_harness.expect_bit("a command flit after the pause", flit_cycle != NEVER, 1'b1);
+    u_harness.tick();
+    u_harness.expect_number("drive_o one clock after the next flit", 32'(drive), 32'(0));
+    u_harness.tick();
+    u_harness.expect_number("drive_o two clocks after the next flit", 32'(drive), 32'(command));
+    u_harness.expect_bit("stale_o stays high", stale, 1'b1);
+    u_harness.expect_bit("fail_safe_o", fail_safe, 1'b0);
     $display("sys_stale: last flit in %0d, expiry in %0d, drives off from %0d, next flit in %0d",
              last_flit, last_flit + REFRESH_CYCLES + 1, last_flit + REFRESH_CYCLES + 3, flit_cycle);
   endtask
@@ -800,7 +605,7 @@ module tb_glint_vital_system
   task automatic t_sys_reset_in_operation();
     localparam int unsigned NUM_RESETS = 8;
     int unsigned in_flight_before;
-    set_cycle_limit(NUM_RESETS * 2000 + 4000);
+    u_harness.set_cycle_limit(NUM_RESETS * 2000 + 4000);
     in_flight_before = resets_in_scan;
     start_scan();
     for (int unsigned reset_index = 0; reset_index < NUM_RESETS; reset_index++) begin
@@ -809,17 +614,18 @@ module tb_glint_vital_system
       // land the reset with a flit or a credit on the channel when it can
       waited = 0;
       while (!(out_valid === 1'b1 || out_credit === 1'b1) && waited < 200) begin
-        tick();
+        u_harness.tick();
         waited++;
       end
-      expect_no_flags("before the reset");
+      u_harness.expect_no_flags("before the reset");
       start_scan($urandom_range(4, 1));
-      expect_number("sender_credits in cycle 0", 32'(obs_sender_credits), 32'(SENDER_CREDITS));
-      expect_bit("cmd_credit_o in cycle 0", out_credit, 1'b0);
-      expect_bit("fail_safe_o in cycle 0", fail_safe, 1'b0);
+      u_harness.expect_number("sender_credits in cycle 0", 32'(u_harness.obs_sender_credits),
+                              32'(SENDER_CREDITS));
+      u_harness.expect_bit("cmd_credit_o in cycle 0", out_credit, 1'b0);
+      u_harness.expect_bit("fail_safe_o in cycle 0", fail_safe, 1'b0);
     end
     wait_flits(10, 2000);
-    expect_no_flags("at the end");
+    u_harness.expect_no_flags("at the end");
     if (resets_in_scan == in_flight_before) begin
       checks.report_error("no reset landed with a drive running and a flit or credit in flight");
     end
@@ -833,31 +639,19 @@ module tb_glint_vital_system
   // ---------------------------------------------------------------------------
 
   initial begin
-    checks = new("tb_glint_vital_system", MAX_ERRORS, DEFAULT_CYCLE_LIMIT);
-    u_monitor.checks = checks;
-    rst_n = 1'b1;
+    u_harness.start_bench("tb_glint_vital_system", checks, seed, test_name);
     feed_on = 1'b0;
     trip_asked = 1'b0;
     feed_slot = 0;
     bytes_fed = 0;
     resets_in_scan = 0;
-    cycle_limit_set = 1'b0;
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
-    void'($urandom(seed));
     u_sender.set_seed(seed);
     u_code_store.set_seed(seed);
-    u_field.set_seed(seed);
     $display(
         "tb_glint_vital_system: TEST=%s SEED=%0d IN_CREDITS=%0d OUT_CREDITS=%0d WDOG_CYCLES=%0d NUM_OUTPUTS=%0d HALF_PERIOD_CYCLES=%0d READBACK_CYCLES=%0d REFRESH_CYCLES=%0d",
         test_name, seed, IN_CREDITS, OUT_CREDITS, WDOG_CYCLES, NUM_OUTPUTS, HALF_PERIOD_CYCLES,
         READBACK_CYCLES, REFRESH_CYCLES);
-    // rst_ni falls before the first clock edge, whatever the flops' random
-    // initial state.
-    #(DRIVE_DELAY);
-    rst_n = 1'b0;
-    checks.reset_n = 1'b0;
-    tick(RESET_CYCLES);
+    u_harness.first_reset();
     case (test_name)
       "sys_scan": t_sys_scan();
       "sys_trip_illegal": t_sys_trip_illegal();
@@ -866,14 +660,10 @@ module tb_glint_vital_system
       "sys_reset_in_operation": t_sys_reset_in_operation();
       default: checks.report_error($sformatf("unknown test '%s'", test_name));
     endcase
-    tick(2);
-    if (!cycle_limit_set) checks.report_error("the test set no cycle limit of its own");
-    if (u_monitor.compared_cycles == 0) checks.report_error("no cycle compared with the model");
+    u_harness.tick(2);
     if (flits_seen == 0) checks.report_error("no command flit seen");
     if (u_code_store.errors() != 0) checks.report_error("the code store flagged a bad fetch");
-    $display("tb_glint_vital_system: %0d checks, %0d cycles compared, %0d command flits",
-             checks.check_count, u_monitor.compared_cycles, flits_seen);
-    checks.finish_test();
+    u_harness.finish_bench($sformatf(", %0d command flits", flits_seen));
   end
 
 endmodule

@@ -1,9 +1,5 @@
 -f rtl/glint_vital_driver.f
 rtl/glint_pkg.sv
-tests/common/glint_bench_pkg.sv
-tests/common/glint_tb_pkg.sv
+-f tests/glint_vital_driver/common/harness.f
 tests/common/glint_sender_bfm.sv
-tests/glint_vital_driver/common/glint_vital_model_pkg.sv
-tests/glint_vital_driver/common/glint_vital_field_model.sv
-tests/glint_vital_driver/common/glint_vital_monitor.sv
 tests/glint_vital_driver/unit/tb_glint_vital_driver.sv

@@ -1,11 +1,12 @@
 // tb_glint_vital_driver: unit bench of the pulsed vital-output driver. The
-// solver's sender BFM on the command channel, the field-circuit model on the
-// drives, glint_vital_monitor comparing every port and observation net with
-// the model in every cycle, bench-side assertions on the handshake, the
-// cover points of the test plan and its unit tests, one per +TEST=<name>.
+// solver's sender BFM on the command channel, the driver in the shared
+// harness with its field-circuit model and the monitor that compares every
+// port and observation net with the model in every cycle, bench-side
+// assertions, the test plan's cover points and unit tests, one per +TEST=.
 module tb_glint_vital_driver
   import glint_bench_pkg::*;
   import glint_vital_model_pkg::*;
+  import glint_vital_bench_pkg::*;
 #(
     parameter int unsigned NUM_OUTPUTS        = 8,
     parameter int unsigned HALF_PERIOD_CYCLES = 250,
@@ -13,42 +14,27 @@ module tb_glint_vital_driver
     parameter int unsigned REFRESH_CYCLES     = 8192,
     parameter int unsigned SENDER_CREDITS     = 4
 );
-  localparam int unsigned CLK_HALF = 5;
-  localparam int unsigned CLOCK_PERIOD = 2 * CLK_HALF;
-  // Stimulus is applied this long after a clock edge, when every flop of the
-  // edge has settled; the edge recorder looks one step earlier, the
-  // refresher and the watches one step later, after the test's decisions.
-  localparam int unsigned DRIVE_DELAY = 2;
+  // The edge recorder looks one step before the drive point, the refresher
+  // and the watches one step after it.
   localparam int unsigned EDGE_WATCH_DELAY = 1;
-  localparam int unsigned RESET_CYCLES = 3;
-  localparam int unsigned MAX_ERRORS = 20;
-  // The limit from time 0 until a test sets its own.
-  localparam int unsigned DEFAULT_CYCLE_LIMIT = 100_000;
-  localparam int unsigned NEVER = 32'hFFFF_FFFF;
   localparam int unsigned PERIOD = 2 * HALF_PERIOD_CYCLES;
   localparam logic [7:0] OUTPUT_MASK = 8'((32'h1 << NUM_OUTPUTS) - 1);
   localparam int unsigned UPPER_VALUES = 1 << (8 - NUM_OUTPUTS);
   localparam int unsigned WIDE_SENDER_CREDITS = 16;
   localparam int unsigned PHASE_W = vm_index_width(HALF_PERIOD_CYCLES);
   localparam int unsigned SETTLE_W = vm_count_width(READBACK_CYCLES);
-  localparam int unsigned CREDIT_W = vm_count_width(SENDER_CREDITS);
   localparam int unsigned FRESH_W = vm_count_width(REFRESH_CYCLES);
-  // A field that follows every edge: up to READBACK_CYCLES - 3 cycles late
-  // passes with jitter (specification, "Window"); the benches' usual field is
-  // at most 5 clocks late, the specification's figure at the default window.
-  localparam int unsigned FIELD_LATENCY_MAX = (READBACK_CYCLES - 3 < 5) ? READBACK_CYCLES - 3 : 5;
-  localparam int unsigned JITTER_PERCENT = 50;
   // The longest wait for a flit to leave the sender.
   localparam int unsigned SEND_LIMIT = 64;
   localparam int unsigned QUIET_REFRESH_GAP = (REFRESH_CYCLES / 4 > 2) ? REFRESH_CYCLES / 4 : 2;
 
   // ---------------------------------------------------------------------------
-  // Clock, reset, driver and its partners
+  // Clock, reset, senders and the driver's harness
   // ---------------------------------------------------------------------------
 
   logic                   clk;
-  // The driver's flops reset asynchronously on rst_ni and the bench's
-  // assertions are disabled by it on the clock, so the net is used both ways.
+  // From the harness: the driver's and the senders' reset, which also
+  // disables the bench's assertions.
   logic                   rst_n;
   logic                   sender_valid;
   logic [            7:0] sender_data;
@@ -67,7 +53,6 @@ module tb_glint_vital_driver
   logic [            7:0] cmd_data;
   logic                   cmd_credit;
   logic                   healthy;
-  logic [NUM_OUTPUTS-1:0] readback;
   logic [NUM_OUTPUTS-1:0] drive;
   logic                   master_enable;
   logic                   stale;
@@ -80,11 +65,6 @@ module tb_glint_vital_driver
   assign cmd_data = reset_flit_valid ? reset_flit_data : (wide_sender_on ? wide_data : sender_data);
   assign sender_credit = cmd_credit && !wide_sender_on;
   assign wide_credit = cmd_credit && wide_sender_on;
-
-  initial begin
-    clk = 1'b0;
-    forever #(CLK_HALF) clk = ~clk;
-  end
 
   glint_sender_bfm #(
       .IN_CREDITS(SENDER_CREDITS)
@@ -106,20 +86,19 @@ module tb_glint_vital_driver
       .in_credit_i(wide_credit)
   );
 
-  glint_vital_driver #(
+  glint_vital_harness #(
       .NUM_OUTPUTS       (NUM_OUTPUTS),
       .HALF_PERIOD_CYCLES(HALF_PERIOD_CYCLES),
       .READBACK_CYCLES   (READBACK_CYCLES),
       .REFRESH_CYCLES    (REFRESH_CYCLES),
       .SENDER_CREDITS    (SENDER_CREDITS)
-  ) u_dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
+  ) u_harness (
+      .clk_o           (clk),
+      .rst_no          (rst_n),
       .cmd_valid_i     (cmd_valid),
       .cmd_data_i      (cmd_data),
-      .cmd_credit_o    (cmd_credit),
       .healthy_i       (healthy),
-      .readback_i      (readback),
+      .cmd_credit_o    (cmd_credit),
       .drive_o         (drive),
       .master_enable_o (master_enable),
       .stale_o         (stale),
@@ -129,127 +108,30 @@ module tb_glint_vital_driver
       .health_lost_o   (health_lost)
   );
 
-  glint_vital_field_model #(
-      .NUM_OUTPUTS (NUM_OUTPUTS),
-      .CLOCK_PERIOD(CLOCK_PERIOD)
-  ) u_field (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .drive_i   (drive),
-      .readback_o(readback)
-  );
-
-  // The driver's observation nets (specification, "Observation points").
-  logic [NUM_OUTPUTS-1:0]               obs_cmd;
-  logic [   CREDIT_W-1:0]               obs_sender_credits;
-  logic                                 obs_flit_taken;
-  logic                                 obs_protocol_violation;
-  logic [    FRESH_W-1:0]               obs_fresh_count;
-  logic                                 obs_expired;
-  logic [NUM_OUTPUTS-1:0]               obs_readback_sync;
-  logic [NUM_OUTPUTS-1:0][SETTLE_W-1:0] obs_settle_count;
-  logic [NUM_OUTPUTS-1:0]               obs_open_detect;
-  logic [NUM_OUTPUTS-1:0]               obs_stuck_on_detect;
-  logic [NUM_OUTPUTS-1:0][ PHASE_W-1:0] obs_phase_count;
-  logic [    PHASE_W-1:0]               obs_master_phase_count;
-  logic [NUM_OUTPUTS-1:0]               obs_run;
-  logic                                 obs_stop_all;
-
-  assign obs_cmd                = u_dut.cmd;
-  assign obs_sender_credits     = u_dut.sender_credits;
-  assign obs_flit_taken         = u_dut.flit_taken;
-  assign obs_protocol_violation = u_dut.protocol_violation;
-  assign obs_fresh_count        = u_dut.fresh_count;
-  assign obs_expired            = u_dut.expired;
-  assign obs_readback_sync      = u_dut.readback_sync;
-  assign obs_settle_count       = u_dut.settle_count;
-  assign obs_open_detect        = u_dut.open_detect;
-  assign obs_stuck_on_detect    = u_dut.stuck_on_detect;
-  assign obs_phase_count        = u_dut.phase_count;
-  assign obs_master_phase_count = u_dut.master_phase_count;
-  assign obs_run                = u_dut.run;
-  assign obs_stop_all           = u_dut.stop_all;
-
-  glint_vital_monitor #(
-      .NUM_OUTPUTS       (NUM_OUTPUTS),
-      .HALF_PERIOD_CYCLES(HALF_PERIOD_CYCLES),
-      .READBACK_CYCLES   (READBACK_CYCLES),
-      .REFRESH_CYCLES    (REFRESH_CYCLES),
-      .SENDER_CREDITS    (SENDER_CREDITS)
-  ) u_monitor (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .cmd_valid_i         (cmd_valid),
-      .cmd_data_i          (cmd_data),
-      .healthy_i           (healthy),
-      .readback_i          (readback),
-      .cmd_credit_i        (cmd_credit),
-      .drive_i             (drive),
-      .master_enable_i     (master_enable),
-      .stale_i             (stale),
-      .open_fault_i        (open_fault),
-      .stuck_on_fault_i    (stuck_on_fault),
-      .protocol_fault_i    (protocol_fault),
-      .health_lost_i       (health_lost),
-      .cmd_i               (obs_cmd),
-      .sender_credits_i    (obs_sender_credits),
-      .flit_taken_i        (obs_flit_taken),
-      .protocol_violation_i(obs_protocol_violation),
-      .fresh_count_i       (obs_fresh_count),
-      .expired_i           (obs_expired),
-      .readback_sync_i     (obs_readback_sync),
-      .settle_count_i      (obs_settle_count),
-      .open_detect_i       (obs_open_detect),
-      .stuck_on_detect_i   (obs_stuck_on_detect),
-      .phase_count_i       (obs_phase_count),
-      .master_phase_count_i(obs_master_phase_count),
-      .run_i               (obs_run),
-      .stop_all_i          (obs_stop_all)
-  );
-
-  // Counts, error messages and the pass rule; built first thing at time 0.
+  // Counts, error messages and the pass rule; handed out by the harness first
+  // thing at time 0.
   glint_bench_checker checks;
 
   // ---------------------------------------------------------------------------
-  // Handshake and stop checks from the bench side, on the ports only
+  // Handshake and stop checks from the bench side, on the ports only (the
+  // harness checks the credit pulses and the stop on healthy_i)
   // ---------------------------------------------------------------------------
 
-  // S as the channel shows it: the sender's credits from reset, less one per
-  // flit sent with a credit held, plus one per pulse of an earlier cycle.
-  int unsigned        port_credits_q;
-  logic               port_flit_taken;
   // The first asserting edge of rst_ni has been seen.
-  bit                 reset_seen;
+  bit reset_seen;
 
-  assign port_flit_taken = cmd_valid === 1'b1 && port_credits_q != 0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_credits_q <= SENDER_CREDITS;
-    end else begin
-      port_credits_q <= port_credits_q - int'(port_flit_taken) + int'(cmd_credit === 1'b1);
-    end
-  end
+  // Bench process: read by the assertions from the next clock edge on.
+  /* verilator lint_off BLKSEQ */
+  always @(negedge rst_n) reset_seen = 1'b1;
+  /* verilator lint_on BLKSEQ */
 
   logic [NUM_OUTPUTS*2+3-1:0] sticky_flags;
   assign sticky_flags = {stale, protocol_fault, health_lost, open_fault, stuck_on_fault};
 
-  a_credit_after_flit :
-  assert property (@(posedge clk) disable iff (!rst_n) port_flit_taken |=> cmd_credit)
-  else checks.report_error("no cmd_credit_o in the cycle after a taken flit");
-
-  a_credit_only_after_flit :
-  assert property (@(posedge clk) disable iff (!rst_n) !port_flit_taken |=> !cmd_credit)
-  else checks.report_error("cmd_credit_o without a flit taken in the cycle before");
-
   a_credit_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
-      port_credits_q + int'(cmd_credit) == SENDER_CREDITS)
+      u_harness.port_credits_q + int'(cmd_credit) == SENDER_CREDITS)
   else checks.report_error("S + cmd_credit_o differs from SENDER_CREDITS");
-
-  a_health_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) !healthy |=> (drive == '0 && !master_enable))
-  else checks.report_error("a drive or the master enable ran the cycle after healthy_i was low");
 
   a_latched_stop :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -291,108 +173,117 @@ module tb_glint_vital_driver
   int unsigned resets_with_fault;
 
   always_ff @(posedge clk) begin
-    previous_sync_q   <= obs_readback_sync;
-    previous_settle_q <= obs_settle_count;
+    previous_sync_q   <= u_harness.obs_readback_sync;
+    previous_settle_q <= u_harness.obs_settle_count;
   end
 
   assign cover_stop_latched = health_lost || protocol_fault || stuck_on_fault != '0;
 
   for (genvar n = 0; n < NUM_OUTPUTS; n++) begin : g_cover
-    assign cover_phase_last[n] = obs_phase_count[n] == PHASE_W'(HALF_PERIOD_CYCLES - 1);
-    assign cover_window_closing[n] = obs_settle_count[n] == SETTLE_W'(READBACK_CYCLES) &&
+    assign cover_phase_last[n] = u_harness.obs_phase_count[n] == PHASE_W'(HALF_PERIOD_CYCLES - 1);
+    assign cover_window_closing[n] = u_harness.obs_settle_count[n] == SETTLE_W'(READBACK_CYCLES) &&
         previous_settle_q[n] == SETTLE_W'(READBACK_CYCLES - 1);
-    assign cover_window_closed_before[n] = obs_settle_count[n] == SETTLE_W'(READBACK_CYCLES) &&
+    assign cover_window_closed_before[n] =
+        u_harness.obs_settle_count[n] == SETTLE_W'(READBACK_CYCLES) &&
         previous_settle_q[n] == SETTLE_W'(READBACK_CYCLES);
-    assign cover_lag_max[n] = cover_window_closing[n] && obs_readback_sync[n] == drive[n] &&
-        previous_sync_q[n] != drive[n];
+    assign cover_lag_max[n] = cover_window_closing[n] &&
+        u_harness.obs_readback_sync[n] == drive[n] && previous_sync_q[n] != drive[n];
   end
 
-  assign cover_next_cmd = obs_flit_taken ? cmd_data[NUM_OUTPUTS-1:0] : (obs_expired ? '0 : obs_cmd);
+  assign cover_next_cmd = u_harness.obs_flit_taken ? cmd_data[NUM_OUTPUTS-1:0] :
+      (u_harness.obs_expired ? '0 : u_harness.obs_cmd);
 
   cp_flit_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) obs_flit_taken ##1 obs_flit_taken);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_harness.obs_flit_taken ##1 u_harness.obs_flit_taken);
 
   cp_flit_with_credit_pulse :
-  cover property (@(posedge clk) disable iff (!rst_n) obs_flit_taken && cmd_credit);
+  cover property (@(posedge clk) disable iff (!rst_n) u_harness.obs_flit_taken && cmd_credit);
 
   cp_protocol_violation :
-  cover property (@(posedge clk) disable iff (!rst_n) obs_protocol_violation);
+  cover property (@(posedge clk) disable iff (!rst_n) u_harness.obs_protocol_violation);
 
   cp_flit_upper_bits :
   cover property (@(posedge clk) disable iff (!rst_n)
-      obs_flit_taken && (cmd_data & ~OUTPUT_MASK) != 8'h00);
+      u_harness.obs_flit_taken && (cmd_data & ~OUTPUT_MASK) != 8'h00);
 
   cp_energize :
   cover property (@(posedge clk) disable iff (!rst_n)
-      (cover_next_cmd & ~obs_cmd & ~obs_run & ~drive) != '0);
+      (cover_next_cmd & ~u_harness.obs_cmd & ~u_harness.obs_run & ~drive) != '0);
 
   cp_deenergize_high :
-  cover property (@(posedge clk) disable iff (!rst_n) (obs_cmd & ~cover_next_cmd & drive) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (u_harness.obs_cmd & ~cover_next_cmd & drive) != '0);
 
   cp_recommand_running :
   cover property (@(posedge clk) disable iff (!rst_n)
-      obs_flit_taken && (cmd_data[NUM_OUTPUTS-1:0] & obs_run) != '0);
+      u_harness.obs_flit_taken && (cmd_data[NUM_OUTPUTS-1:0] & u_harness.obs_run) != '0);
 
   cp_all_outputs_running :
-  cover property (@(posedge clk) disable iff (!rst_n) obs_run == '1);
+  cover property (@(posedge clk) disable iff (!rst_n) u_harness.obs_run == '1);
 
   cp_fresh_last_cycle :
   cover property (@(posedge clk) disable iff (!rst_n)
-      obs_flit_taken && obs_fresh_count == FRESH_W'(REFRESH_CYCLES - 1));
+      u_harness.obs_flit_taken && u_harness.obs_fresh_count == FRESH_W'(REFRESH_CYCLES - 1));
 
   cp_expiry_clear :
   cover property (@(posedge clk) disable iff (!rst_n)
-      obs_expired && !obs_flit_taken && obs_cmd != '0);
+      u_harness.obs_expired && !u_harness.obs_flit_taken && u_harness.obs_cmd != '0);
 
   cp_flit_in_expiry_cycle :
-  cover property (@(posedge clk) disable iff (!rst_n) !obs_expired ##1 (obs_expired && obs_flit_taken));
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !u_harness.obs_expired ##1 (u_harness.obs_expired && u_harness.obs_flit_taken));
 
   cp_recover_after_stale :
   cover property (@(posedge clk) disable iff (!rst_n)
-      stale && obs_flit_taken && (cmd_data[NUM_OUTPUTS-1:0] & ~obs_cmd) != '0);
+      stale && u_harness.obs_flit_taken && (cmd_data[NUM_OUTPUTS-1:0] & ~u_harness.obs_cmd) != '0);
 
   cp_readback_lag_max :
   cover property (@(posedge clk) disable iff (!rst_n) cover_lag_max != '0);
 
   cp_open_late_rise :
   cover property (@(posedge clk) disable iff (!rst_n)
-      (obs_open_detect & cover_window_closing) != '0);
+      (u_harness.obs_open_detect & cover_window_closing) != '0);
 
   cp_open_mid_half :
   cover property (@(posedge clk) disable iff (!rst_n)
-      (obs_open_detect & cover_window_closed_before) != '0);
+      (u_harness.obs_open_detect & cover_window_closed_before) != '0);
 
   cp_stuck_on_late_fall :
   cover property (@(posedge clk) disable iff (!rst_n)
-      (obs_stuck_on_detect & cover_window_closing) != '0);
+      (u_harness.obs_stuck_on_detect & cover_window_closing) != '0);
 
   cp_stuck_on_idle :
-  cover property (@(posedge clk) disable iff (!rst_n) (obs_stuck_on_detect & ~obs_cmd) != '0);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (u_harness.obs_stuck_on_detect & ~u_harness.obs_cmd) != '0);
 
   cp_stuck_on_after_stop :
   cover property (@(posedge clk) disable iff (!rst_n)
-      obs_stuck_on_detect != '0 && cover_stop_latched);
+      u_harness.obs_stuck_on_detect != '0 && cover_stop_latched);
 
   cp_open_and_stuck_on :
   cover property (@(posedge clk) disable iff (!rst_n)
-      obs_open_detect != '0 && obs_stuck_on_detect != '0);
+      u_harness.obs_open_detect != '0 && u_harness.obs_stuck_on_detect != '0);
 
   cp_health_loss_drive_high :
   cover property (@(posedge clk) disable iff (!rst_n) !healthy && drive != '0);
 
   cp_health_loss_before_rise :
   cover property (@(posedge clk) disable iff (!rst_n)
-      !healthy && !cover_stop_latched && (obs_cmd & ~open_fault & ~drive & cover_phase_last) != '0);
+      !healthy && !cover_stop_latched &&
+      (u_harness.obs_cmd & ~open_fault & ~drive & cover_phase_last) != '0);
 
   cp_health_loss_before_fall :
   cover property (@(posedge clk) disable iff (!rst_n)
-      !healthy && !cover_stop_latched && (obs_cmd & ~open_fault & drive & cover_phase_last) != '0);
+      !healthy && !cover_stop_latched &&
+      (u_harness.obs_cmd & ~open_fault & drive & cover_phase_last) != '0);
 
   cp_health_return :
   cover property (@(posedge clk) disable iff (!rst_n) healthy && health_lost);
 
   cp_flit_after_stop :
-  cover property (@(posedge clk) disable iff (!rst_n) obs_flit_taken && obs_stop_all);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_harness.obs_flit_taken && u_harness.obs_stop_all);
 
   cp_reset_while_running :
   cover property (@(posedge clk) $changed(resets_while_running));
@@ -406,60 +297,10 @@ module tb_glint_vital_driver
 
   string             test_name;
   int unsigned       seed;
-  bit                cycle_limit_set;
   // The command the bench means the driver to hold; the refresher repeats it.
   logic        [7:0] current_cmd;
   bit                refresh_on;
   int unsigned       refresh_gap;
-
-  function automatic void set_cycle_limit(input int unsigned cycles);
-    checks.max_cycles = checks.total_cycles + cycles;
-    cycle_limit_set   = 1'b1;
-  endfunction
-
-  function automatic int unsigned now();
-    return u_monitor.cycle;
-  endfunction
-
-  // Moves on by whole cycles, to the drive point after an edge; zero cycles
-  // stays where it is, so that the drive point never slips.
-  task automatic tick(input int unsigned cycles = 1);
-    if (cycles == 0) return;
-    repeat (cycles) @(posedge clk);
-    #(DRIVE_DELAY);
-  endtask
-
-  task automatic wait_cycle(input int unsigned target);
-    if (now() > target) begin
-      checks.report_error($sformatf("bench: cycle %0d wanted, already in %0d", target, now()));
-    end
-    while (now() < target) tick();
-  endtask
-
-  function automatic void expect_bit(input string what, input logic actual, input logic expected);
-    checks.check_bit(what, actual, expected);
-  endfunction
-
-  function automatic void expect_number(input string what, input logic [31:0] actual,
-                                        input logic [31:0] expected);
-    checks.check_count++;
-    if (actual !== expected) begin
-      checks.report_mismatch(what, $sformatf("%0d", actual), $sformatf("%0d", expected));
-    end
-  endfunction
-
-  function automatic void expect_outputs(input string what, input logic [NUM_OUTPUTS-1:0] actual,
-                                         input logic [NUM_OUTPUTS-1:0] expected);
-    checks.check_count++;
-    if (actual !== expected) begin
-      checks.report_mismatch(what, $sformatf("%b", actual), $sformatf("%b", expected));
-    end
-  endfunction
-
-  function automatic void expect_event(input string name);
-    if (u_monitor.events_of(name) == 0)
-      checks.report_error($sformatf("test never reached %s", name));
-  endfunction
 
   function automatic logic [7:0] random_upper(input logic [7:0] lower);
     return (lower & OUTPUT_MASK) | (8'($urandom) & ~OUTPUT_MASK);
@@ -471,48 +312,20 @@ module tb_glint_vital_driver
 
   // The master enable's place in its period, 0 .. PERIOD - 1, from the model.
   function automatic int unsigned master_position();
-    return u_monitor.model.master_enable ? u_monitor.model.master_phase_count :
-        HALF_PERIOD_CYCLES + u_monitor.model.master_phase_count;
+    return u_harness.u_monitor.model.master_enable ? u_harness.u_monitor.model.master_phase_count :
+        HALF_PERIOD_CYCLES + u_harness.u_monitor.model.master_phase_count;
   endfunction
 
   function automatic bit flags_clear();
     return sticky_flags == '0;
   endfunction
 
-  function automatic void expect_no_flags(input string what);
-    checks.check_count++;
-    if (sticky_flags !== '0) begin
-      checks.report_error($sformatf(
-                          "%s: flags stale %b protocol %b health %b open %b stuck-on %b",
-                          what,
-                          stale,
-                          protocol_fault,
-                          health_lost,
-                          open_fault,
-                          stuck_on_fault
-                          ));
-    end
-  endfunction
-
-  function automatic bit all_stopped();
-    return drive === '0 && master_enable === 1'b0;
-  endfunction
-
-  function automatic void expect_all_stopped(input string what);
-    checks.check_count++;
-    if (!all_stopped()) begin
-      checks.report_error(
-          $sformatf(
-          "%s: drive_o %b, master_enable_o %b, expected all low", what, drive, master_enable));
-    end
-  endfunction
-
   // The same in a loop, the message built only on a failure.
   function automatic void expect_stopped_after(input string what, input int unsigned offset,
                                                input int position);
     checks.check_count++;
-    if (!all_stopped()) begin
-      expect_all_stopped($sformatf("%s + %0d (position %0d)", what, offset, position));
+    if (!u_harness.all_stopped()) begin
+      u_harness.expect_all_stopped($sformatf("%s + %0d (position %0d)", what, offset, position));
     end
   endfunction
 
@@ -549,14 +362,14 @@ module tb_glint_vital_driver
     sender_send(data);
     waited = 0;
     do begin
-      tick();
+      u_harness.tick();
       waited++;
     end while (sender_sent() <= ticket && waited < SEND_LIMIT && rst_n === 1'b1);
     if (sender_sent() <= ticket) begin
       checks.report_error($sformatf("bench: flit %02h not sent within %0d cycles", data, SEND_LIMIT
                           ));
     end
-    last_sent_cycle = now();
+    last_sent_cycle = u_harness.now();
   endtask
 
   task automatic send_flit(input logic [7:0] data, output int unsigned flit_cycle);
@@ -567,16 +380,17 @@ module tb_glint_vital_driver
   // A flit in exactly the cycle target, from an idle sender holding a credit.
   task automatic flit_at(input int unsigned target, input logic [7:0] data);
     int unsigned ticket;
-    if (now() + 1 > target) begin
-      checks.report_error($sformatf("bench: flit for cycle %0d asked in cycle %0d", target, now()));
+    if (u_harness.now() + 1 > target) begin
+      checks.report_error($sformatf(
+                          "bench: flit for cycle %0d asked in cycle %0d", target, u_harness.now()));
     end
-    wait_cycle(target - 1);
+    u_harness.wait_cycle(target - 1);
     if (sender_queued() != 0) checks.report_error("bench: sender busy before a placed flit");
     ticket = sender_sent();
     current_cmd = data & OUTPUT_MASK;
     sender_send(data);
-    tick();
-    if (sender_sent() == ticket || now() != target || cmd_valid !== 1'b1) begin
+    u_harness.tick();
+    if (sender_sent() == ticket || u_harness.now() != target || cmd_valid !== 1'b1) begin
       checks.report_error($sformatf("bench: flit %02h not placed in cycle %0d", data, target));
     end
   endtask
@@ -586,19 +400,11 @@ module tb_glint_vital_driver
   // Called just after a clock edge. rst_ni falls inside this cycle, in
   // either half and never on an edge; the outputs must be low at once.
   task automatic begin_reset();
-    int unsigned offset;
     if (rst_n !== 1'b1) return;
-    offset = $urandom_range(CLOCK_PERIOD - 2, DRIVE_DELAY + 1);
-    // never on the falling edge, where the monitor samples
-    if (offset == CLK_HALF) offset++;
-    // offset is above DRIVE_DELAY
-    /* verilator lint_off ZERODLY */
-    #(offset - DRIVE_DELAY);
-    /* verilator lint_on ZERODLY */
+    u_harness.wait_reset_point();
     if (drive != '0) resets_while_running++;
     if (!flags_clear()) resets_with_fault++;
-    rst_n = 1'b0;
-    checks.reset_n = 1'b0;
+    u_harness.enter_reset();
     refresh_on = 1'b0;
     #1;
     checks.check_count++;
@@ -617,27 +423,26 @@ module tb_glint_vital_driver
     end
     #(DRIVE_DELAY);
     reset_flit_valid = 1'b0;
-    rst_n = 1'b1;
-    checks.reset_n = 1'b1;
+    u_harness.leave_reset();
     current_cmd = 8'h00;
   endtask
-
-  // The field of the benches' usual run: every circuit healthy, each with
-  // its own latency, jitter on.
-  function automatic void field_defaults();
-    for (int unsigned n = 0; n < NUM_OUTPUTS; n++) begin
-      u_field.set_latency(n, $urandom_range(FIELD_LATENCY_MAX, 0));
-    end
-    u_field.set_jitter(JITTER_PERCENT);
-  endfunction
 
   // Reset of driver, senders and field; back in cycle 0 with healthy_i high.
   task automatic restart(input int unsigned hold = RESET_CYCLES, input bit wide = 1'b0);
     begin_reset();
     healthy = 1'b1;
     wide_sender_on = wide;
-    field_defaults();
+    u_harness.field_defaults();
     end_reset(hold);
+  endtask
+
+  // A restart for a test whose outputs run a long time: a sender without
+  // gaps, and the refresher repeating the bench's command.
+  task automatic restart_refreshed();
+    restart();
+    set_gaps(0, 0);
+    refresh_gap = QUIET_REFRESH_GAP;
+    refresh_on  = 1'b1;
   endtask
 
   // ---- background processes ----
@@ -656,7 +461,7 @@ module tb_glint_vital_driver
         drive_seen = '0;
       end else begin
         for (int unsigned n = 0; n < NUM_OUTPUTS; n++) begin
-          if (drive[n] === 1'b0 && drive_seen[n]) last_fall[n] = now();
+          if (drive[n] === 1'b0 && drive_seen[n]) last_fall[n] = u_harness.now();
         end
         drive_seen = drive;
       end
@@ -671,8 +476,8 @@ module tb_glint_vital_driver
       @(posedge clk);
       #(DRIVE_DELAY + 1);
       if (refresh_on && rst_n === 1'b1 && sender_queued() == 0 &&
-          (u_monitor.last_flit_cycle == NEVER ? now() : now() - u_monitor.last_flit_cycle)
-          >= refresh_gap) begin
+          (u_harness.u_monitor.last_flit_cycle == NEVER ? u_harness.now() :
+           u_harness.now() - u_harness.u_monitor.last_flit_cycle) >= refresh_gap) begin
         sender_send(random_upper(current_cmd));
       end
     end
@@ -709,7 +514,7 @@ module tb_glint_vital_driver
           if (level !== run_last_level[n]) begin
             if (run_last_edge[n] != NEVER) begin
               int unsigned length;
-              length = now() - run_last_edge[n];
+              length = u_harness.now() - run_last_edge[n];
               run_count[n]++;
               if (length < run_shortest) run_shortest = length;
               if (length > run_longest) run_longest = length;
@@ -724,7 +529,7 @@ module tb_glint_vital_driver
                                     ));
               end
             end
-            run_last_edge[n]  = now();
+            run_last_edge[n]  = u_harness.now();
             run_last_level[n] = level;
           end
         end
@@ -746,8 +551,8 @@ module tb_glint_vital_driver
         for (int unsigned n = 0; n < NUM_OUTPUTS; n++) begin
           logic expected;
           expected = 1'b0;
-          if (phase_start[n] != NEVER && now() >= phase_start[n]) begin
-            expected = ((now() - phase_start[n]) / HALF_PERIOD_CYCLES) % 2 == 0;
+          if (phase_start[n] != NEVER && u_harness.now() >= phase_start[n]) begin
+            expected = ((u_harness.now() - phase_start[n]) / HALF_PERIOD_CYCLES) % 2 == 0;
           end
           checks.check_count++;
           if (drive[n] !== expected) begin
@@ -764,8 +569,9 @@ module tb_glint_vital_driver
   // Output index is inside the readback window of an edge in this cycle.
   function automatic bit in_window(input int unsigned index);
     if (index >= NUM_OUTPUTS) $fatal(1, "bench: no output %0d", index);
-    return u_monitor.model.drive[index] != u_monitor.model.previous_drive[index] ||
-        u_monitor.model.settle_age[index] < READBACK_CYCLES;
+    return u_harness.u_monitor.model.drive[index] !=
+        u_harness.u_monitor.model.previous_drive[index] ||
+        u_harness.u_monitor.model.settle_age[index] < READBACK_CYCLES;
   endfunction
 
   // The cycle of the edge found by the latest wait_for_edge.
@@ -777,17 +583,17 @@ module tb_glint_vital_driver
                                input int unsigned limit);
     logic level_before;
     int unsigned waited;
-    level_before = u_monitor.model.drive[index];
+    level_before = u_harness.u_monitor.model.drive[index];
     waited = 0;
     last_waited_edge = NEVER;
     forever begin
-      tick();
+      u_harness.tick();
       waited++;
-      if (u_monitor.model.drive[index] == level && level_before != level) begin
-        last_waited_edge = now();
+      if (u_harness.u_monitor.model.drive[index] == level && level_before != level) begin
+        last_waited_edge = u_harness.now();
         return;
       end
-      level_before = u_monitor.model.drive[index];
+      level_before = u_harness.u_monitor.model.drive[index];
       if (waited > limit) begin
         checks.report_error($sformatf(
                             "bench: no %s edge of output %0d within %0d cycles",
@@ -811,7 +617,7 @@ module tb_glint_vital_driver
   task automatic energize_staggered(input logic [7:0] mask, input int unsigned max_gap);
     for (int unsigned n = 0; n < NUM_OUTPUTS; n++) begin
       if (mask[n]) begin
-        tick($urandom_range(max_gap, 1));
+        u_harness.tick($urandom_range(max_gap, 1));
         send_command(random_upper(current_cmd | output_bit(n)));
       end
     end
@@ -825,52 +631,55 @@ module tb_glint_vital_driver
   // expiry with no flit; and a field that reads back high at reset release.
   task automatic t_reset_values();
     int unsigned last_cycle;
-    set_cycle_limit(REFRESH_CYCLES + 4 * PERIOD + 200);
+    u_harness.set_cycle_limit(REFRESH_CYCLES + 4 * PERIOD + 200);
     begin_reset();
     healthy = 1'b1;
     wide_sender_on = 1'b0;
-    field_defaults();
+    u_harness.field_defaults();
     repeat (RESET_CYCLES) begin
-      tick();
-      expect_bit("cmd_credit_o in reset", cmd_credit, 1'b0);
-      expect_outputs("drive_o in reset", drive, '0);
-      expect_bit("master_enable_o in reset", master_enable, 1'b0);
-      expect_no_flags("in reset");
+      u_harness.tick();
+      u_harness.expect_bit("cmd_credit_o in reset", cmd_credit, 1'b0);
+      u_harness.expect_outputs("drive_o in reset", drive, '0);
+      u_harness.expect_bit("master_enable_o in reset", master_enable, 1'b0);
+      u_harness.expect_no_flags("in reset");
     end
     end_reset(1);
     // cycle 0: the reset table
-    expect_number("cycle after the release", 32'(now()), 32'(0));
-    expect_bit("cmd_credit_o in cycle 0", cmd_credit, 1'b0);
-    expect_outputs("drive_o in cycle 0", drive, '0);
-    expect_bit("master_enable_o in cycle 0", master_enable, 1'b0);
-    expect_no_flags("cycle 0");
-    expect_number("sender_credits in cycle 0", 32'(obs_sender_credits), 32'(SENDER_CREDITS));
-    expect_outputs("cmd in cycle 0", obs_cmd, '0);
-    expect_number("fresh_count in cycle 0", 32'(obs_fresh_count), 32'(0));
-    expect_bit("expired in cycle 0", obs_expired, 1'b0);
-    expect_outputs("readback_sync in cycle 0", obs_readback_sync, '0);
-    expect_number("master_phase_count in cycle 0", 32'(obs_master_phase_count),
-                  32'(HALF_PERIOD_CYCLES - 1));
+    u_harness.expect_number("cycle after the release", 32'(u_harness.now()), 32'(0));
+    u_harness.expect_bit("cmd_credit_o in cycle 0", cmd_credit, 1'b0);
+    u_harness.expect_outputs("drive_o in cycle 0", drive, '0);
+    u_harness.expect_bit("master_enable_o in cycle 0", master_enable, 1'b0);
+    u_harness.expect_no_flags("cycle 0");
+    u_harness.expect_number("sender_credits in cycle 0", 32'(u_harness.obs_sender_credits),
+                            32'(SENDER_CREDITS));
+    u_harness.expect_outputs("cmd in cycle 0", u_harness.obs_cmd, '0);
+    u_harness.expect_number("fresh_count in cycle 0", 32'(u_harness.obs_fresh_count), 32'(0));
+    u_harness.expect_bit("expired in cycle 0", u_harness.obs_expired, 1'b0);
+    u_harness.expect_outputs("readback_sync in cycle 0", u_harness.obs_readback_sync, '0);
+    u_harness.expect_number("master_phase_count in cycle 0", 32'(u_harness.obs_master_phase_count),
+                            32'(HALF_PERIOD_CYCLES - 1));
     for (int unsigned n = 0; n < NUM_OUTPUTS; n++) begin
-      expect_number($sformatf("phase_count[%0d] in cycle 0", n), 32'(obs_phase_count[n]),
-                    32'(HALF_PERIOD_CYCLES - 1));
-      expect_number($sformatf("settle_count[%0d] in cycle 0", n), 32'(obs_settle_count[n]),
-                    32'(READBACK_CYCLES));
+      u_harness.expect_number($sformatf("phase_count[%0d] in cycle 0", n),
+                              32'(u_harness.obs_phase_count[n]), 32'(HALF_PERIOD_CYCLES - 1));
+      u_harness.expect_number($sformatf("settle_count[%0d] in cycle 0", n),
+                              32'(u_harness.obs_settle_count[n]), 32'(READBACK_CYCLES));
     end
-    expect_outputs("open_detect in cycle 0", obs_open_detect, '0);
-    expect_outputs("stuck_on_detect in cycle 0", obs_stuck_on_detect, '0);
-    expect_outputs("run in cycle 0", obs_run, '0);
-    expect_bit("stop_all in cycle 0", obs_stop_all, 1'b0);
+    u_harness.expect_outputs("open_detect in cycle 0", u_harness.obs_open_detect, '0);
+    u_harness.expect_outputs("stuck_on_detect in cycle 0", u_harness.obs_stuck_on_detect, '0);
+    u_harness.expect_outputs("run in cycle 0", u_harness.obs_run, '0);
+    u_harness.expect_bit("stop_all in cycle 0", u_harness.obs_stop_all, 1'b0);
     // The master enable is high in cycles 1 .. HP, low in HP+1 .. 2HP, ...;
     // with no flit the expiry cycle is REFRESH_CYCLES and stale_o follows.
     last_cycle = (REFRESH_CYCLES + 1 > 2 * PERIOD) ? REFRESH_CYCLES + 1 : 2 * PERIOD;
-    while (now() < last_cycle) begin
-      tick();
-      expect_bit($sformatf("master_enable_o in cycle %0d", now()), master_enable,
-                 ((now() - 1) / HALF_PERIOD_CYCLES) % 2 == 0);
-      expect_bit($sformatf("expired in cycle %0d", now()), obs_expired, now() >= REFRESH_CYCLES);
-      expect_bit($sformatf("stale_o in cycle %0d", now()), stale, now() >= REFRESH_CYCLES + 1);
-      expect_outputs("drive_o with no command", drive, '0);
+    while (u_harness.now() < last_cycle) begin
+      u_harness.tick();
+      u_harness.expect_bit($sformatf("master_enable_o in cycle %0d", u_harness.now()),
+                           master_enable, ((u_harness.now() - 1) / HALF_PERIOD_CYCLES) % 2 == 0);
+      u_harness.expect_bit($sformatf("expired in cycle %0d", u_harness.now()),
+                           u_harness.obs_expired, u_harness.now() >= REFRESH_CYCLES);
+      u_harness.expect_bit($sformatf("stale_o in cycle %0d", u_harness.now()), stale,
+                           u_harness.now() >= REFRESH_CYCLES + 1);
+      u_harness.expect_outputs("drive_o with no command", drive, '0);
     end
     $display("reset_values: master_enable_o high from cycle 1, stale_o from cycle %0d (%0d + 1)",
              REFRESH_CYCLES + 1, REFRESH_CYCLES);
@@ -878,21 +687,24 @@ module tb_glint_vital_driver
     // A field reading back high at the release: readback_sync in cycle 2, the
     // master enable stopped from cycle 3.
     begin_reset();
-    u_field.inject(0, FIELD_STUCK_ON);
+    u_harness.u_field.inject(0, FIELD_STUCK_ON);
     end_reset(RESET_CYCLES);
-    expect_bit("readback_sync[0] in cycle 0 with readback high", obs_readback_sync[0], 1'b0);
-    tick();
-    expect_bit("readback_sync[0] in cycle 1 with readback high", obs_readback_sync[0], 1'b0);
-    expect_bit("master_enable_o in cycle 1 with readback high", master_enable, 1'b1);
-    tick();
-    expect_bit("readback_sync[0] in cycle 2 with readback high", obs_readback_sync[0], 1'b1);
-    expect_bit("stuck_on_detect[0] in cycle 2", obs_stuck_on_detect[0], 1'b1);
-    expect_bit("master_enable_o in cycle 2 with readback high", master_enable, 1'b1);
-    tick();
-    expect_bit("stuck_on_fault_o[0] in cycle 3", stuck_on_fault[0], 1'b1);
-    expect_bit("master_enable_o in cycle 3 with readback high", master_enable, 1'b0);
-    tick(PERIOD);
-    expect_bit("master_enable_o a period later", master_enable, 1'b0);
+    u_harness.expect_bit("readback_sync[0] in cycle 0 with readback high",
+                         u_harness.obs_readback_sync[0], 1'b0);
+    u_harness.tick();
+    u_harness.expect_bit("readback_sync[0] in cycle 1 with readback high",
+                         u_harness.obs_readback_sync[0], 1'b0);
+    u_harness.expect_bit("master_enable_o in cycle 1 with readback high", master_enable, 1'b1);
+    u_harness.tick();
+    u_harness.expect_bit("readback_sync[0] in cycle 2 with readback high",
+                         u_harness.obs_readback_sync[0], 1'b1);
+    u_harness.expect_bit("stuck_on_detect[0] in cycle 2", u_harness.obs_stuck_on_detect[0], 1'b1);
+    u_harness.expect_bit("master_enable_o in cycle 2 with readback high", master_enable, 1'b1);
+    u_harness.tick();
+    u_harness.expect_bit("stuck_on_fault_o[0] in cycle 3", stuck_on_fault[0], 1'b1);
+    u_harness.expect_bit("master_enable_o in cycle 3 with readback high", master_enable, 1'b0);
+    u_harness.tick(PERIOD);
+    u_harness.expect_bit("master_enable_o a period later", master_enable, 1'b0);
   endtask
 
   // Every taken flit is credited the clock after, and only then; bursts of a
@@ -910,12 +722,13 @@ module tb_glint_vital_driver
     int unsigned burst_flits;
     int unsigned burst_cycles;
     bit taken_before;
-    set_cycle_limit(NUM_PHASES * (2 * BURST_FLITS + RANDOM_FLITS * (RANDOM_GAP_MAX + 2)) + 1000);
+    u_harness.set_cycle_limit(
+        NUM_PHASES * (2 * BURST_FLITS + RANDOM_FLITS * (RANDOM_GAP_MAX + 2)) + 1000);
     restart();
     burst_flits = 0;
     burst_cycles = 0;
-    flits_before = u_monitor.flits_total;
-    credits_before = u_monitor.credits_total;
+    flits_before = u_harness.u_monitor.flits_total;
+    credits_before = u_harness.u_monitor.credits_total;
     for (int unsigned phase = 0; phase < NUM_PHASES; phase++) begin
       bit burst;
       int unsigned phase_flits;
@@ -930,36 +743,39 @@ module tb_glint_vital_driver
       end
       taken_before = 1'b0;
       while (sender_queued() != 0 || cmd_valid === 1'b1) begin
-        tick();
+        u_harness.tick();
         // the pulse answers the flit of the cycle before, and nothing else
-        expect_bit("cmd_credit_o against the flit of the cycle before", cmd_credit, taken_before);
-        expect_number("sender_credits + cmd_credit_o", 32'(obs_sender_credits) + 32'(cmd_credit),
-                      32'(SENDER_CREDITS));
-        expect_bit("protocol_violation from an honest sender", obs_protocol_violation, 1'b0);
-        taken_before = port_flit_taken;
-        if (burst && port_flit_taken) begin
-          if (burst_first == NEVER) burst_first = now();
-          burst_last = now();
+        u_harness.expect_bit("cmd_credit_o against the flit of the cycle before", cmd_credit,
+                             taken_before);
+        u_harness.expect_number("sender_credits + cmd_credit_o",
+                                32'(u_harness.obs_sender_credits) + 32'(cmd_credit),
+                                32'(SENDER_CREDITS));
+        u_harness.expect_bit("protocol_violation from an honest sender",
+                             u_harness.obs_protocol_violation, 1'b0);
+        taken_before = u_harness.port_flit_taken;
+        if (burst && u_harness.port_flit_taken) begin
+          if (burst_first == NEVER) burst_first = u_harness.now();
+          burst_last = u_harness.now();
         end
       end
-      tick();
-      expect_bit("cmd_credit_o after the last flit", cmd_credit, taken_before);
+      u_harness.tick();
+      u_harness.expect_bit("cmd_credit_o after the last flit", cmd_credit, taken_before);
       if (burst) begin
         // SENDER_CREDITS >= 2: a flit every clock; 1: every other clock.
         expected_span = (SENDER_CREDITS >= 2) ? BURST_FLITS : 2 * BURST_FLITS - 1;
-        expect_number("cycles spanned by a burst", 32'(burst_last - burst_first + 1),
-                      32'(expected_span));
+        u_harness.expect_number("cycles spanned by a burst", 32'(burst_last - burst_first + 1),
+                                32'(expected_span));
         burst_flits += BURST_FLITS;
         burst_cycles += burst_last - burst_first + 1;
       end
-      tick($urandom_range(4, 1));
+      u_harness.tick($urandom_range(4, 1));
     end
-    expect_no_flags("after the credit traffic");
-    expect_number("credits returned against flits taken",
-                  32'(u_monitor.credits_total - credits_before),
-                  32'(u_monitor.flits_total - flits_before));
+    u_harness.expect_no_flags("after the credit traffic");
+    u_harness.expect_number("credits returned against flits taken",
+                            32'(u_harness.u_monitor.credits_total - credits_before),
+                            32'(u_harness.u_monitor.flits_total - flits_before));
     $display("credit_return: %0d flits, each credited 1 cycle after it, none otherwise",
-             u_monitor.flits_total - flits_before);
+             u_harness.u_monitor.flits_total - flits_before);
     $display("credit_return: bursts of %0d flits in %0d cycles: %0d.%02d flits per clock",
              burst_flits, burst_cycles, burst_flits / burst_cycles,
              (100 * burst_flits / burst_cycles) % 100);
@@ -976,75 +792,80 @@ module tb_glint_vital_driver
     logic [7:0] dropped;
     logic [7:0] later;
     if (SENDER_CREDITS == 1) begin
-      set_cycle_limit(ROUNDS * (6 * PERIOD + 400));
+      u_harness.set_cycle_limit(ROUNDS * (6 * PERIOD + 400));
       for (int unsigned round = 0; round < ROUNDS; round++) begin
         restart();
         set_gaps(0, 0);
-        field_defaults();
+        u_harness.field_defaults();
         send_command(random_upper(8'h01));
         // output 0 running and high, anywhere in a high half
         wait_for_edge(0, 1'b1, PERIOD + 4);
-        tick($urandom_range(HALF_PERIOD_CYCLES - 3, 0));
+        u_harness.tick($urandom_range(HALF_PERIOD_CYCLES - 3, 0));
         kept = random_upper(8'h01 | (8'($urandom) & OUTPUT_MASK));
         dropped = random_upper(~kept);
         send_flit(kept, flit_cycle);
         // j = flit_cycle: the flit of j+1 finds S = 0, in the pulse cycle
         u_sender.violate_next();
         u_sender.send(dropped);
-        tick();
-        expect_number("cycle of the dropped flit", 32'(now()), 32'(flit_cycle + 1));
-        expect_bit("cmd_valid_i in j+1", cmd_valid, 1'b1);
-        expect_bit("cmd_credit_o in j+1", cmd_credit, 1'b1);
-        expect_number("sender_credits in j+1", 32'(obs_sender_credits), 32'(0));
-        expect_bit("protocol_violation in j+1", obs_protocol_violation, 1'b1);
-        expect_bit("flit_taken in j+1", obs_flit_taken, 1'b0);
-        expect_bit("protocol_fault_o in j+1", protocol_fault, 1'b0);
-        tick();
-        expect_bit("violation_done() of the sender", u_sender.violation_done(), 1'b1);
-        expect_bit("protocol_fault_o in j+2", protocol_fault, 1'b1);
-        expect_bit("cmd_credit_o in j+2: the dropped flit is not credited", cmd_credit, 1'b0);
-        expect_outputs("cmd in j+2: the dropped flit is not loaded", obs_cmd,
-                       kept[NUM_OUTPUTS-1:0]);
-        expect_number("fresh_count in j+2: no restart by the dropped flit", 32'(obs_fresh_count),
-                      32'(1));
-        expect_all_stopped("j+2 after the violation");
+        u_harness.tick();
+        u_harness.expect_number("cycle of the dropped flit", 32'(u_harness.now()),
+                                32'(flit_cycle + 1));
+        u_harness.expect_bit("cmd_valid_i in j+1", cmd_valid, 1'b1);
+        u_harness.expect_bit("cmd_credit_o in j+1", cmd_credit, 1'b1);
+        u_harness.expect_number("sender_credits in j+1", 32'(u_harness.obs_sender_credits), 32'(0));
+        u_harness.expect_bit("protocol_violation in j+1", u_harness.obs_protocol_violation, 1'b1);
+        u_harness.expect_bit("flit_taken in j+1", u_harness.obs_flit_taken, 1'b0);
+        u_harness.expect_bit("protocol_fault_o in j+1", protocol_fault, 1'b0);
+        u_harness.tick();
+        u_harness.expect_bit("violation_done() of the sender", u_sender.violation_done(), 1'b1);
+        u_harness.expect_bit("protocol_fault_o in j+2", protocol_fault, 1'b1);
+        u_harness.expect_bit("cmd_credit_o in j+2: the dropped flit is not credited", cmd_credit,
+                             1'b0);
+        u_harness.expect_outputs("cmd in j+2: the dropped flit is not loaded", u_harness.obs_cmd,
+                                 kept[NUM_OUTPUTS-1:0]);
+        u_harness.expect_number("fresh_count in j+2: no restart by the dropped flit",
+                                32'(u_harness.obs_fresh_count), 32'(1));
+        u_harness.expect_all_stopped("j+2 after the violation");
         // later flits are taken and credited as usual
         for (int unsigned index = 0; index < 6; index++) begin
-          tick($urandom_range(3, 1));
+          u_harness.tick($urandom_range(3, 1));
           later = 8'($urandom);
           send_flit(later, later_cycle);
-          expect_bit("flit_taken after the fault", obs_flit_taken, 1'b1);
-          tick();
-          expect_number("cycle of the credit", 32'(now()), 32'(later_cycle + 1));
-          expect_bit("cmd_credit_o after a flit after the fault", cmd_credit, 1'b1);
-          expect_outputs("cmd after a flit after the fault", obs_cmd, later[NUM_OUTPUTS-1:0]);
-          expect_all_stopped("after the protocol fault");
+          u_harness.expect_bit("flit_taken after the fault", u_harness.obs_flit_taken, 1'b1);
+          u_harness.tick();
+          u_harness.expect_number("cycle of the credit", 32'(u_harness.now()),
+                                  32'(later_cycle + 1));
+          u_harness.expect_bit("cmd_credit_o after a flit after the fault", cmd_credit, 1'b1);
+          u_harness.expect_outputs("cmd after a flit after the fault", u_harness.obs_cmd,
+                                   later[NUM_OUTPUTS-1:0]);
+          u_harness.expect_all_stopped("after the protocol fault");
         end
-        tick(PERIOD);
-        expect_all_stopped("a period after the protocol fault");
-        expect_bit("protocol_fault_o stays", protocol_fault, 1'b1);
+        u_harness.tick(PERIOD);
+        u_harness.expect_all_stopped("a period after the protocol fault");
+        u_harness.expect_bit("protocol_fault_o stays", protocol_fault, 1'b1);
       end
-      expect_event("protocol_violation");
+      u_harness.expect_event("protocol_violation");
       $display("protocol_fault: %0d violations in the pulse cycle, each dropped and latched",
                ROUNDS);
     end else begin
-      set_cycle_limit(4 * BURST_FLITS + 400);
+      u_harness.set_cycle_limit(4 * BURST_FLITS + 400);
       for (int unsigned wide = 0; wide < 2; wide++) begin
         restart(RESET_CYCLES, wide == 1);
         set_gaps(0, 0);
         for (int unsigned index = 0; index < BURST_FLITS; index++) sender_send(8'($urandom));
         while (sender_queued() != 0 || cmd_valid === 1'b1) begin
-          tick();
-          expect_bit("protocol_violation", obs_protocol_violation, 1'b0);
-          if (obs_sender_credits == 0) checks.report_error("S reached 0 with SENDER_CREDITS >= 2");
+          u_harness.tick();
+          u_harness.expect_bit("protocol_violation", u_harness.obs_protocol_violation, 1'b0);
+          if (u_harness.obs_sender_credits == 0)
+            checks.report_error("S reached 0 with SENDER_CREDITS >= 2");
         end
-        tick(2);
-        expect_bit("protocol_fault_o", protocol_fault, 1'b0);
+        u_harness.tick(2);
+        u_harness.expect_bit("protocol_fault_o", protocol_fault, 1'b0);
         $display(
             "protocol_fault: a sender holding %0d credits sent %0d flits back to back: no fault",
             wide == 1 ? WIDE_SENDER_CREDITS : SENDER_CREDITS, BURST_FLITS);
       end
-      if (u_monitor.events_of("protocol_violation") != 0) begin
+      if (u_harness.u_monitor.events_of("protocol_violation") != 0) begin
         checks.report_error("a protocol violation with SENDER_CREDITS >= 2");
       end
     end
@@ -1066,19 +887,16 @@ module tb_glint_vital_driver
     positions = (HALF_PERIOD_CYCLES <= 16) ? PERIOD : 16;
     start_latency = 0;
     stop_latency = 0;
-    set_cycle_limit(
+    u_harness.set_cycle_limit(
         NUM_OUTPUTS * positions * (3 * PERIOD + 40) + UPPER_VALUES * 8 + 4 * PERIOD + 2000);
-    restart();
-    set_gaps(0, 0);
-    refresh_gap = QUIET_REFRESH_GAP;
-    refresh_on  = 1'b1;
+    restart_refreshed();
     energize_staggered(OUTPUT_MASK, HALF_PERIOD_CYCLES);
     energized   = 0;
     deenergized = 0;
     cut_short   = 0;
     for (int unsigned n = 0; n < NUM_OUTPUTS; n++) begin
       send_command(random_upper(current_cmd & ~output_bit(n)));
-      tick(2);
+      u_harness.tick(2);
       for (int unsigned trial = 0; trial < positions; trial++) begin
         int unsigned position;
         int unsigned waited;
@@ -1087,42 +905,43 @@ module tb_glint_vital_driver
         // the other outputs' periods
         waited   = 0;
         while (master_position() != position && waited < PERIOD + 1) begin
-          tick();
+          u_harness.tick();
           waited++;
         end
         data = random_upper(current_cmd | output_bit(n));
         send_flit(data, flit_cycle);
-        tick();
-        expect_bit($sformatf("drive_o[%0d] in k+1 of its start", n), drive[n], 1'b0);
+        u_harness.tick();
+        u_harness.expect_bit($sformatf("drive_o[%0d] in k+1 of its start", n), drive[n], 1'b0);
         if (drive[n] === 1'b1 && start_latency < 1) start_latency = 1;
-        tick();
-        expect_number("cycle k+2 of a start", 32'(now()), 32'(flit_cycle + 2));
-        expect_bit($sformatf("drive_o[%0d] in k+2 of its start", n), drive[n], 1'b1);
+        u_harness.tick();
+        u_harness.expect_number("cycle k+2 of a start", 32'(u_harness.now()), 32'(flit_cycle + 2));
+        u_harness.expect_bit($sformatf("drive_o[%0d] in k+2 of its start", n), drive[n], 1'b1);
         if (drive[n] === 1'b1 && start_latency < 2) start_latency = 2;
         if (drive[n] !== 1'b1) start_latency = NEVER;
         energized++;
         if (trial % 2 == 0) begin
-          tick($urandom_range(PERIOD, 1));
+          u_harness.tick($urandom_range(PERIOD, 1));
         end else begin
           // stop inside a high half, cutting it short
           wait_for_edge(n, 1'b1, PERIOD + 4);
-          tick($urandom_range(HALF_PERIOD_CYCLES - 2, 0) / 2);
+          u_harness.tick($urandom_range(HALF_PERIOD_CYCLES - 2, 0) / 2);
         end
         data = random_upper(current_cmd & ~output_bit(n));
         send_flit(data, flit_cycle);
-        tick();
+        u_harness.tick();
         high_before = drive[n];
-        if (drive[n] === 1'b1 && u_monitor.model.phase_count[n] != HALF_PERIOD_CYCLES - 1) begin
+        if (drive[n] === 1'b1 &&
+            u_harness.u_monitor.model.phase_count[n] != HALF_PERIOD_CYCLES - 1) begin
           cut_short++;
         end
-        tick();
-        expect_bit($sformatf("drive_o[%0d] in k+2 of its stop", n), drive[n], 1'b0);
+        u_harness.tick();
+        u_harness.expect_bit($sformatf("drive_o[%0d] in k+2 of its stop", n), drive[n], 1'b0);
         if (high_before === 1'b1 && drive[n] === 1'b0 && stop_latency < 2) stop_latency = 2;
         if (drive[n] !== 1'b0) stop_latency = NEVER;
         deenergized++;
         repeat (READBACK_CYCLES + 1) begin
-          tick();
-          expect_bit($sformatf("drive_o[%0d] after its stop", n), drive[n], 1'b0);
+          u_harness.tick();
+          u_harness.expect_bit($sformatf("drive_o[%0d] after its stop", n), drive[n], 1'b0);
         end
       end
       send_command(random_upper(current_cmd | output_bit(n)));
@@ -1131,10 +950,11 @@ module tb_glint_vital_driver
     for (int unsigned upper = 0; upper < UPPER_VALUES; upper++) begin
       data = (current_cmd & OUTPUT_MASK) | 8'((upper << NUM_OUTPUTS) & 32'hFF);
       send_flit(data, flit_cycle);
-      tick();
-      expect_outputs("cmd after a flit with unused bits", obs_cmd, current_cmd[NUM_OUTPUTS-1:0]);
+      u_harness.tick();
+      u_harness.expect_outputs("cmd after a flit with unused bits", u_harness.obs_cmd,
+                               current_cmd[NUM_OUTPUTS-1:0]);
     end
-    expect_no_flags("after the command changes");
+    u_harness.expect_no_flags("after the command changes");
     if (cut_short == 0) checks.report_error("no stop cut a high half short");
     $display(
         "cmd_latency: flit to drive change measured %0d clocks on a start, %0d on a stop of a high drive (target at most 2)",
@@ -1155,7 +975,7 @@ module tb_glint_vital_driver
     int unsigned gap_max;
     logic [7:0] data;
     gap_max = (HALF_PERIOD_CYCLES / 2 > 1) ? HALF_PERIOD_CYCLES / 2 : 1;
-    set_cycle_limit(NUM_FLITS * (gap_max + 8) + 200);
+    u_harness.set_cycle_limit(NUM_FLITS * (gap_max + 8) + 200);
     restart();
     set_gaps(0, 0);
     foreach (phase_start[n]) phase_start[n] = NEVER;
@@ -1167,7 +987,7 @@ module tb_glint_vital_driver
     other_bits = 0;
     for (int unsigned index = 0; index < NUM_FLITS; index++) begin
       int unsigned idle_output;
-      tick($urandom_range(gap_max, 1));
+      u_harness.tick($urandom_range(gap_max, 1));
       idle_output = NEVER;
       for (int unsigned n = 0; n < NUM_OUTPUTS; n++) begin
         if (phase_start[n] == NEVER && idle_output == NEVER) idle_output = n;
@@ -1187,9 +1007,9 @@ module tb_glint_vital_driver
         other_bits++;
       end
     end
-    tick(PERIOD);
+    u_harness.tick(PERIOD);
     phase_watch_on = 1'b0;
-    expect_no_flags("after the re-commands");
+    u_harness.expect_no_flags("after the re-commands");
     if (same_byte == 0) checks.report_error("no re-command with the same byte");
     if (NUM_OUTPUTS > 1 && new_output == 0)
       checks.report_error("no output energized beside one running");
@@ -1204,14 +1024,11 @@ module tb_glint_vital_driver
     localparam int unsigned MIN_PERIODS = 8;
     int unsigned watch_cycles;
     watch_cycles = (MIN_PERIODS + 1) * PERIOD;
-    set_cycle_limit(NUM_OUTPUTS * (HALF_PERIOD_CYCLES + 8) + watch_cycles + 500);
-    restart();
-    set_gaps(0, 0);
-    refresh_gap = QUIET_REFRESH_GAP;
-    refresh_on  = 1'b1;
+    u_harness.set_cycle_limit(NUM_OUTPUTS * (HALF_PERIOD_CYCLES + 8) + watch_cycles + 500);
+    restart_refreshed();
     run_watch_start();
     energize_staggered(OUTPUT_MASK, HALF_PERIOD_CYCLES);
-    tick(watch_cycles);
+    u_harness.tick(watch_cycles);
     run_watch_on = 1'b0;
     for (int unsigned n = 0; n <= NUM_OUTPUTS; n++) begin
       if (run_count[n] < 2 * MIN_PERIODS) begin
@@ -1224,7 +1041,7 @@ module tb_glint_vital_driver
                             ));
       end
     end
-    expect_no_flags("after the toggling");
+    u_harness.expect_no_flags("after the toggling");
     $display(
         "half_period: %0d outputs and the master enable, runs of %0d to %0d cycles, %0d expected",
         NUM_OUTPUTS, run_shortest, run_longest, HALF_PERIOD_CYCLES);
@@ -1248,24 +1065,25 @@ module tb_glint_vital_driver
     end
     edge_target = TOTAL_EDGES / latencies.size();
     gap_max = (HALF_PERIOD_CYCLES < 40) ? HALF_PERIOD_CYCLES : 40;
-    set_cycle_limit(TOTAL_EDGES * (gap_max + 4) + latencies.size() * 100);
+    u_harness.set_cycle_limit(TOTAL_EDGES * (gap_max + 4) + latencies.size() * 100);
     edges_seen = 0;
     foreach (latencies[i]) begin
       restart();
       set_gaps(0, 0);
-      u_field.set_all_latencies(latencies[i]);
-      u_field.set_jitter(JITTER_PERCENT);
-      edges_before = u_monitor.edges_total;
-      while (u_monitor.edges_total - edges_before < edge_target && checks.error_count == 0) begin
-        tick($urandom_range(gap_max, 1));
+      u_harness.u_field.set_all_latencies(latencies[i]);
+      u_harness.u_field.set_jitter(JITTER_PERCENT);
+      edges_before = u_harness.u_monitor.edges_total;
+      while (u_harness.u_monitor.edges_total - edges_before < edge_target &&
+             checks.error_count == 0) begin
+        u_harness.tick($urandom_range(gap_max, 1));
         send_command(8'($urandom));
       end
-      tick(READBACK_CYCLES + 4);
-      expect_no_flags($sformatf("field latency %0d", latencies[i]));
+      u_harness.tick(READBACK_CYCLES + 4);
+      u_harness.expect_no_flags($sformatf("field latency %0d", latencies[i]));
       $display("readback_follow: field latency %0d (lag %0d..%0d): %0d edges, no fault",
                latencies[i], latencies[i] + 2, latencies[i] + 3,
-               u_monitor.edges_total - edges_before);
-      edges_seen += u_monitor.edges_total - edges_before;
+               u_harness.u_monitor.edges_total - edges_before);
+      edges_seen += u_harness.u_monitor.edges_total - edges_before;
     end
     if (edges_seen < TOTAL_EDGES) checks.report_error("fewer edges than planned");
   endtask
@@ -1282,24 +1100,23 @@ module tb_glint_vital_driver
         edge_cycle,
         READBACK_CYCLES
     );
-    wait_cycle(edge_cycle + READBACK_CYCLES - 1);
-    expect_bit($sformatf("%s: readback_sync a cycle early", what), obs_readback_sync[index],
-               !level);
-    tick();
-    expect_bit($sformatf("%s: readback_sync in the first checked cycle", what),
-               obs_readback_sync[index], level);
-    expect_bit($sformatf("%s: open_detect", what), obs_open_detect[index], 1'b0);
-    expect_bit($sformatf("%s: stuck_on_detect", what), obs_stuck_on_detect[index], 1'b0);
+    u_harness.wait_cycle(edge_cycle + READBACK_CYCLES - 1);
+    u_harness.expect_bit($sformatf("%s: readback_sync a cycle early", what),
+                         u_harness.obs_readback_sync[index], !level);
+    u_harness.tick();
+    u_harness.expect_bit($sformatf("%s: readback_sync in the first checked cycle", what),
+                         u_harness.obs_readback_sync[index], level);
+    u_harness.expect_bit($sformatf("%s: open_detect", what), u_harness.obs_open_detect[index],
+                         1'b0);
+    u_harness.expect_bit($sformatf("%s: stuck_on_detect", what),
+                         u_harness.obs_stuck_on_detect[index], 1'b0);
   endtask
 
   // One output alone, a field without latency or jitter, fresh commands.
   task automatic restart_exact_field();
-    restart();
-    set_gaps(0, 0);
-    u_field.set_all_latencies(0);
-    u_field.set_jitter(0);
-    refresh_gap = QUIET_REFRESH_GAP;
-    refresh_on  = 1'b1;
+    restart_refreshed();
+    u_harness.u_field.set_all_latencies(0);
+    u_harness.u_field.set_jitter(0);
   endtask
 
   // Every output, rising and falling edges, by start, toggle and stop: a lag
@@ -1312,75 +1129,76 @@ module tb_glint_vital_driver
     int unsigned faults;
     passes = 0;
     faults = 0;
-    set_cycle_limit(NUM_OUTPUTS * (8 * PERIOD + 400));
+    u_harness.set_cycle_limit(NUM_OUTPUTS * (8 * PERIOD + 400));
     for (int unsigned n = 0; n < NUM_OUTPUTS; n++) begin
       // lag READBACK_CYCLES on a start, a toggle fall, a toggle rise and a stop
       restart_exact_field();
-      u_field.late_edge(n, 1'b1, READBACK_CYCLES);
+      u_harness.u_field.late_edge(n, 1'b1, READBACK_CYCLES);
       send_flit(random_upper(output_bit(n)), flit_cycle);
       expect_lag_passes(n, flit_cycle + 2, 1'b1);
-      u_field.late_edge(n, 1'b0, READBACK_CYCLES);
+      u_harness.u_field.late_edge(n, 1'b0, READBACK_CYCLES);
       wait_edge(n, 1'b0, PERIOD, edge_cycle);
       expect_lag_passes(n, edge_cycle, 1'b0);
-      u_field.late_edge(n, 1'b1, READBACK_CYCLES);
+      u_harness.u_field.late_edge(n, 1'b1, READBACK_CYCLES);
       wait_edge(n, 1'b1, PERIOD, edge_cycle);
       expect_lag_passes(n, edge_cycle, 1'b1);
-      u_field.late_edge(n, 1'b0, READBACK_CYCLES);
+      u_harness.u_field.late_edge(n, 1'b0, READBACK_CYCLES);
       send_flit(random_upper(8'h00), flit_cycle);
-      tick(2);
-      expect_bit($sformatf("drive_o[%0d] low from k+2 of its stop", n), drive[n], 1'b0);
+      u_harness.tick(2);
+      u_harness.expect_bit($sformatf("drive_o[%0d] low from k+2 of its stop", n), drive[n], 1'b0);
       // the stop's edge, or the toggle's if the half ended first
       expect_lag_passes(n, last_fall[n], 1'b0);
       passes += 4;
       // lag READBACK_CYCLES + 1 on a rise: a start for even outputs, a
       // toggle rise for odd ones
       if (n % 2 == 0) begin
-        u_field.late_edge(n, 1'b1, READBACK_CYCLES + 1);
+        u_harness.u_field.late_edge(n, 1'b1, READBACK_CYCLES + 1);
         send_flit(random_upper(output_bit(n)), flit_cycle);
         edge_cycle = flit_cycle + 2;
       end else begin
         send_flit(random_upper(output_bit(n)), flit_cycle);
-        wait_cycle(flit_cycle + 3);
-        u_field.late_edge(n, 1'b1, READBACK_CYCLES + 1);
+        u_harness.wait_cycle(flit_cycle + 3);
+        u_harness.u_field.late_edge(n, 1'b1, READBACK_CYCLES + 1);
         wait_edge(n, 1'b1, 2 * PERIOD, edge_cycle);
       end
-      wait_cycle(edge_cycle + READBACK_CYCLES);
-      expect_bit($sformatf("readback_sync[%0d] in e + RB of a late rise", n), obs_readback_sync[n],
-                 1'b0);
-      expect_bit($sformatf("open_detect[%0d] in e + RB of a late rise", n), obs_open_detect[n],
-                 1'b1);
-      tick();
-      expect_bit($sformatf("open_fault_o[%0d] in e + RB + 1", n), open_fault[n], 1'b1);
-      expect_bit($sformatf("drive_o[%0d] in e + RB + 1", n), drive[n], 1'b0);
-      expect_bit("stop_all after an open fault", obs_stop_all, 1'b0);
+      u_harness.wait_cycle(edge_cycle + READBACK_CYCLES);
+      u_harness.expect_bit($sformatf("readback_sync[%0d] in e + RB of a late rise", n),
+                           u_harness.obs_readback_sync[n], 1'b0);
+      u_harness.expect_bit($sformatf("open_detect[%0d] in e + RB of a late rise", n),
+                           u_harness.obs_open_detect[n], 1'b1);
+      u_harness.tick();
+      u_harness.expect_bit($sformatf("open_fault_o[%0d] in e + RB + 1", n), open_fault[n], 1'b1);
+      u_harness.expect_bit($sformatf("drive_o[%0d] in e + RB + 1", n), drive[n], 1'b0);
+      u_harness.expect_bit("stop_all after an open fault", u_harness.obs_stop_all, 1'b0);
       faults++;
       // lag READBACK_CYCLES + 1 on a fall: a toggle fall for even outputs, a
       // stop for odd ones
       restart_exact_field();
       send_flit(random_upper(output_bit(n)), flit_cycle);
       if (n % 2 == 0) begin
-        wait_cycle(flit_cycle + 2);
-        u_field.late_edge(n, 1'b0, READBACK_CYCLES + 1);
+        u_harness.wait_cycle(flit_cycle + 2);
+        u_harness.u_field.late_edge(n, 1'b0, READBACK_CYCLES + 1);
         wait_edge(n, 1'b0, PERIOD, edge_cycle);
       end else begin
-        wait_cycle(flit_cycle + 2);
-        u_field.late_edge(n, 1'b0, READBACK_CYCLES + 1);
+        u_harness.wait_cycle(flit_cycle + 2);
+        u_harness.u_field.late_edge(n, 1'b0, READBACK_CYCLES + 1);
         send_flit(random_upper(8'h00), flit_cycle);
-        tick(2);
+        u_harness.tick(2);
         edge_cycle = last_fall[n];
       end
-      wait_cycle(edge_cycle + READBACK_CYCLES);
-      expect_bit($sformatf("readback_sync[%0d] in f + RB of a late fall", n), obs_readback_sync[n],
-                 1'b1);
-      expect_bit($sformatf("stuck_on_detect[%0d] in f + RB of a late fall", n),
-                 obs_stuck_on_detect[n], 1'b1);
-      tick();
-      expect_bit($sformatf("stuck_on_fault_o[%0d] in f + RB + 1", n), stuck_on_fault[n], 1'b1);
-      expect_all_stopped("f + RB + 1 after a late fall");
+      u_harness.wait_cycle(edge_cycle + READBACK_CYCLES);
+      u_harness.expect_bit($sformatf("readback_sync[%0d] in f + RB of a late fall", n),
+                           u_harness.obs_readback_sync[n], 1'b1);
+      u_harness.expect_bit($sformatf("stuck_on_detect[%0d] in f + RB of a late fall", n),
+                           u_harness.obs_stuck_on_detect[n], 1'b1);
+      u_harness.tick();
+      u_harness.expect_bit($sformatf("stuck_on_fault_o[%0d] in f + RB + 1", n), stuck_on_fault[n],
+                           1'b1);
+      u_harness.expect_all_stopped("f + RB + 1 after a late fall");
       faults++;
     end
-    expect_event("open_detect");
-    expect_event("stuck_on_detect");
+    u_harness.expect_event("open_detect");
+    u_harness.expect_event("stuck_on_detect");
     $display(
         "readback_window_edge: %0d edges with lag %0d passed, %0d edges with lag %0d faulted in e + %0d",
         passes, READBACK_CYCLES, faults, READBACK_CYCLES + 1, READBACK_CYCLES);
@@ -1393,26 +1211,27 @@ module tb_glint_vital_driver
     int unsigned detect_cycle;
     int unsigned master_edges;
     logic master_before;
-    wait_cycle(expected_detect + 1);
-    detect_cycle = u_monitor.first_open_detect[index];
-    expect_number($sformatf("%s: open detection cycle of output %0d", what, index),
-                  32'(detect_cycle), 32'(expected_detect));
-    expect_bit($sformatf("%s: open_fault_o[%0d] in d+1", what, index), open_fault[index], 1'b1);
-    expect_bit($sformatf("%s: drive_o[%0d] in d+1", what, index), drive[index], 1'b0);
-    expect_bit($sformatf("%s: stop_all", what), obs_stop_all, 1'b0);
+    u_harness.wait_cycle(expected_detect + 1);
+    detect_cycle = u_harness.u_monitor.first_open_detect[index];
+    u_harness.expect_number($sformatf("%s: open detection cycle of output %0d", what, index),
+                            32'(detect_cycle), 32'(expected_detect));
+    u_harness.expect_bit($sformatf("%s: open_fault_o[%0d] in d+1", what, index), open_fault[index],
+                         1'b1);
+    u_harness.expect_bit($sformatf("%s: drive_o[%0d] in d+1", what, index), drive[index], 1'b0);
+    u_harness.expect_bit($sformatf("%s: stop_all", what), u_harness.obs_stop_all, 1'b0);
     master_edges  = 0;
     master_before = master_enable;
     send_command(random_upper(current_cmd | output_bit(index)));
     repeat (PERIOD + 2) begin
-      tick();
+      u_harness.tick();
       if (master_enable !== master_before) master_edges++;
       master_before = master_enable;
-      expect_bit($sformatf("%s: drive_o[%0d] after its open fault", what, index), drive[index],
-                 1'b0);
+      u_harness.expect_bit($sformatf("%s: drive_o[%0d] after its open fault", what, index),
+                           drive[index], 1'b0);
     end
     if (master_edges == 0) checks.report_error($sformatf("%s: the master enable stopped", what));
-    expect_bit($sformatf("%s: protocol, health and stuck-on flags", what), cover_stop_latched,
-               1'b0);
+    u_harness.expect_bit($sformatf("%s: protocol, health and stuck-on flags", what),
+                         cover_stop_latched, 1'b0);
   endtask
 
   task automatic t_open_circuit();
@@ -1423,12 +1242,9 @@ module tb_glint_vital_driver
     int unsigned expected;
     int unsigned index;
     string case_name;
-    set_cycle_limit(NUM_CASES * (8 * PERIOD + 200) + NUM_OUTPUTS * HALF_PERIOD_CYCLES);
+    u_harness.set_cycle_limit(NUM_CASES * (8 * PERIOD + 200) + NUM_OUTPUTS * HALF_PERIOD_CYCLES);
     for (int unsigned case_index = 0; case_index < NUM_CASES; case_index++) begin
-      restart();
-      set_gaps(0, 0);
-      refresh_gap = QUIET_REFRESH_GAP;
-      refresh_on = 1'b1;
+      restart_refreshed();
       index = case_index % NUM_OUTPUTS;
       energize_staggered(OUTPUT_MASK & ~output_bit(index), HALF_PERIOD_CYCLES);
       case (case_index)
@@ -1436,8 +1252,8 @@ module tb_glint_vital_driver
           case_name = "open in the window of a rise";
           send_flit(random_upper(current_cmd | output_bit(index)), flit_cycle);
           edge_cycle = flit_cycle + 2;
-          wait_cycle(edge_cycle + $urandom_range(READBACK_CYCLES - 2, 0));
-          u_field.inject(index, FIELD_OPEN);
+          u_harness.wait_cycle(edge_cycle + $urandom_range(READBACK_CYCLES - 2, 0));
+          u_harness.u_field.inject(index, FIELD_OPEN);
           expected = edge_cycle + READBACK_CYCLES;
         end
         1: begin
@@ -1450,8 +1266,8 @@ module tb_glint_vital_driver
             // the high half has no cycle after its checked one
             inject_cycle = edge_cycle + READBACK_CYCLES - 2;
           end
-          wait_cycle(inject_cycle);
-          u_field.inject(index, FIELD_OPEN);
+          u_harness.wait_cycle(inject_cycle);
+          u_harness.u_field.inject(index, FIELD_OPEN);
           expected = (inject_cycle + 2 > edge_cycle + READBACK_CYCLES) ? inject_cycle + 2 :
               edge_cycle + READBACK_CYCLES;
         end
@@ -1459,15 +1275,15 @@ module tb_glint_vital_driver
           case_name = "open in a low half";
           send_flit(random_upper(current_cmd | output_bit(index)), flit_cycle);
           wait_edge(index, 1'b0, PERIOD, edge_cycle);
-          wait_cycle(edge_cycle + $urandom_range(HALF_PERIOD_CYCLES - 1, 0));
-          u_field.inject(index, FIELD_OPEN);
+          u_harness.wait_cycle(edge_cycle + $urandom_range(HALF_PERIOD_CYCLES - 1, 0));
+          u_harness.u_field.inject(index, FIELD_OPEN);
           expected = edge_cycle + HALF_PERIOD_CYCLES + READBACK_CYCLES;
         end
         default: begin
           case_name = "open on an idle output";
-          u_field.inject(index, FIELD_OPEN);
-          tick($urandom_range(HALF_PERIOD_CYCLES, 1));
-          expect_bit("open_fault_o of an idle open output", open_fault[index], 1'b0);
+          u_harness.u_field.inject(index, FIELD_OPEN);
+          u_harness.tick($urandom_range(HALF_PERIOD_CYCLES, 1));
+          u_harness.expect_bit("open_fault_o of an idle open output", open_fault[index], 1'b0);
           send_flit(random_upper(current_cmd | output_bit(index)), flit_cycle);
           expected = flit_cycle + 2 + READBACK_CYCLES;
         end
@@ -1483,26 +1299,23 @@ module tb_glint_vital_driver
     int unsigned edge_cycle;
     int unsigned index;
     int unsigned expected;
-    set_cycle_limit(2 * (8 * PERIOD + 200) + NUM_OUTPUTS * HALF_PERIOD_CYCLES);
+    u_harness.set_cycle_limit(2 * (8 * PERIOD + 200) + NUM_OUTPUTS * HALF_PERIOD_CYCLES);
     for (int unsigned trial = 0; trial < 2; trial++) begin
-      restart();
-      set_gaps(0, 0);
-      refresh_gap = QUIET_REFRESH_GAP;
-      refresh_on = 1'b1;
+      restart_refreshed();
       index = $urandom_range(NUM_OUTPUTS - 1, 0);
       energize_staggered(OUTPUT_MASK & ~output_bit(index), HALF_PERIOD_CYCLES);
       send_flit(random_upper(current_cmd | output_bit(index)), flit_cycle);
       edge_cycle = flit_cycle + 2;
       if (trial == 0) begin
         // in a high half, after its window: the fall still reads back
-        wait_cycle(edge_cycle + $urandom_range(HALF_PERIOD_CYCLES - 1, READBACK_CYCLES));
+        u_harness.wait_cycle(edge_cycle + $urandom_range(HALF_PERIOD_CYCLES - 1, READBACK_CYCLES));
         expected = edge_cycle + PERIOD + READBACK_CYCLES;
       end else begin
         wait_edge(index, 1'b0, PERIOD, edge_cycle);
-        tick($urandom_range(HALF_PERIOD_CYCLES - 1, 0));
+        u_harness.tick($urandom_range(HALF_PERIOD_CYCLES - 1, 0));
         expected = edge_cycle + HALF_PERIOD_CYCLES + READBACK_CYCLES;
       end
-      u_field.inject(index, FIELD_STUCK_OFF);
+      u_harness.u_field.inject(index, FIELD_STUCK_OFF);
       expect_open_effects(index, expected,
                           trial == 0 ? "stuck-off in a high half" : "stuck-off in a low half");
       $display("stuck_off: output %0d detected in cycle %0d, %0d after its next rising edge",
@@ -1514,22 +1327,19 @@ module tb_glint_vital_driver
     int unsigned edge_cycle;
     int unsigned index;
     int unsigned expected;
-    set_cycle_limit(8 * PERIOD + 400 + NUM_OUTPUTS * HALF_PERIOD_CYCLES);
-    restart();
-    set_gaps(0, 0);
-    refresh_gap = QUIET_REFRESH_GAP;
-    refresh_on = 1'b1;
+    u_harness.set_cycle_limit(8 * PERIOD + 400 + NUM_OUTPUTS * HALF_PERIOD_CYCLES);
+    restart_refreshed();
     index = $urandom_range(NUM_OUTPUTS - 1, 0);
     energize_staggered(OUTPUT_MASK & ~output_bit(index), HALF_PERIOD_CYCLES);
     send_command(random_upper(current_cmd | output_bit(index)));
     wait_edge(index, 1'b0, PERIOD, edge_cycle);
-    tick($urandom_range(HALF_PERIOD_CYCLES - 1, 0));
-    u_field.inject(index, FIELD_MISSING_PULSE);
+    u_harness.tick($urandom_range(HALF_PERIOD_CYCLES - 1, 0));
+    u_harness.u_field.inject(index, FIELD_MISSING_PULSE);
     expected = edge_cycle + HALF_PERIOD_CYCLES + READBACK_CYCLES;
     expect_open_effects(index, expected, "one missing readback pulse");
-    tick(PERIOD);
-    expect_bit("open_fault_o after the field is healthy again", open_fault[index], 1'b1);
-    expect_bit("drive_o after the field is healthy again", drive[index], 1'b0);
+    u_harness.tick(PERIOD);
+    u_harness.expect_bit("open_fault_o after the field is healthy again", open_fault[index], 1'b1);
+    u_harness.expect_bit("drive_o after the field is healthy again", drive[index], 1'b0);
     $display("intermittent_open: output %0d missed one pulse, latched off from cycle %0d", index,
              expected + 1);
   endtask
@@ -1538,18 +1348,19 @@ module tb_glint_vital_driver
   // enable low from d+1 and until reset.
   task automatic expect_stuck_on_effects(input int unsigned index,
                                          input int unsigned expected_detect, input string what);
-    wait_cycle(expected_detect);
-    expect_bit($sformatf("%s: stuck_on_detect[%0d] in d", what, index), obs_stuck_on_detect[index],
-               1'b1);
-    tick();
-    expect_number($sformatf("%s: stuck-on detection cycle of output %0d", what, index),
-                  32'(u_monitor.first_stuck_on_detect[index]), 32'(expected_detect));
-    expect_bit($sformatf("%s: stuck_on_fault_o[%0d] in d+1", what, index), stuck_on_fault[index],
-               1'b1);
-    expect_all_stopped($sformatf("%s: d+1", what));
+    u_harness.wait_cycle(expected_detect);
+    u_harness.expect_bit($sformatf("%s: stuck_on_detect[%0d] in d", what, index),
+                         u_harness.obs_stuck_on_detect[index], 1'b1);
+    u_harness.tick();
+    u_harness.expect_number($sformatf("%s: stuck-on detection cycle of output %0d", what, index),
+                            32'(u_harness.u_monitor.first_stuck_on_detect[index]),
+                            32'(expected_detect));
+    u_harness.expect_bit($sformatf("%s: stuck_on_fault_o[%0d] in d+1", what, index),
+                         stuck_on_fault[index], 1'b1);
+    u_harness.expect_all_stopped($sformatf("%s: d+1", what));
     repeat (PERIOD + 2) begin
-      tick();
-      expect_all_stopped($sformatf("%s: after d+1", what));
+      u_harness.tick();
+      u_harness.expect_all_stopped($sformatf("%s: after d+1", what));
     end
   endtask
 
@@ -1558,51 +1369,43 @@ module tb_glint_vital_driver
     int unsigned inject_cycle;
     int unsigned health_cycle;
     logic [7:0] running;
-    set_cycle_limit(3 * (6 * PERIOD + 300) + 3 * NUM_OUTPUTS * HALF_PERIOD_CYCLES);
+    u_harness.set_cycle_limit(3 * (6 * PERIOD + 300) + 3 * NUM_OUTPUTS * HALF_PERIOD_CYCLES);
     // an idle output reads back high while the others (or the master) run
-    restart();
-    set_gaps(0, 0);
-    refresh_gap = QUIET_REFRESH_GAP;
-    refresh_on = 1'b1;
+    restart_refreshed();
     index = $urandom_range(NUM_OUTPUTS - 1, 0);
     energize_staggered(OUTPUT_MASK & ~output_bit(index), HALF_PERIOD_CYCLES);
-    tick($urandom_range(PERIOD, 1));
-    inject_cycle = now();
-    u_field.inject(index, FIELD_STUCK_ON);
+    u_harness.tick($urandom_range(PERIOD, 1));
+    inject_cycle = u_harness.now();
+    u_harness.u_field.inject(index, FIELD_STUCK_ON);
     expect_stuck_on_effects(index, inject_cycle + 2, "stuck-on on an idle output");
     // an output latched off by an open fault reads back high
-    restart();
-    set_gaps(0, 0);
-    refresh_gap = QUIET_REFRESH_GAP;
-    refresh_on  = 1'b1;
+    restart_refreshed();
     energize_staggered(OUTPUT_MASK, HALF_PERIOD_CYCLES);
-    wait_cycle(now() + READBACK_CYCLES + 2);
-    u_field.inject(index, FIELD_OPEN);
-    inject_cycle = now();
-    while (open_fault[index] !== 1'b1 && now() < inject_cycle + 4 * PERIOD) tick();
-    expect_bit("open_fault_o before the stuck-on", open_fault[index], 1'b1);
-    tick(READBACK_CYCLES + $urandom_range(HALF_PERIOD_CYCLES, 0));
-    inject_cycle = now();
-    u_field.inject(index, FIELD_STUCK_ON);
+    u_harness.wait_cycle(u_harness.now() + READBACK_CYCLES + 2);
+    u_harness.u_field.inject(index, FIELD_OPEN);
+    inject_cycle = u_harness.now();
+    while (open_fault[index] !== 1'b1 && u_harness.now() < inject_cycle + 4 * PERIOD)
+      u_harness.tick();
+    u_harness.expect_bit("open_fault_o before the stuck-on", open_fault[index], 1'b1);
+    u_harness.tick(READBACK_CYCLES + $urandom_range(HALF_PERIOD_CYCLES, 0));
+    inject_cycle = u_harness.now();
+    u_harness.u_field.inject(index, FIELD_STUCK_ON);
     expect_stuck_on_effects(index, inject_cycle + 2, "stuck-on on an output latched off");
     // after a health loss every output is stopped; a stuck-on still latches
-    restart();
-    set_gaps(0, 0);
-    refresh_gap = QUIET_REFRESH_GAP;
-    refresh_on  = 1'b1;
+    restart_refreshed();
     energize_staggered(OUTPUT_MASK, HALF_PERIOD_CYCLES);
-    tick($urandom_range(PERIOD, 1));
+    u_harness.tick($urandom_range(PERIOD, 1));
     running = current_cmd;
     healthy = 1'b0;
-    health_cycle = now();
-    tick();
+    health_cycle = u_harness.now();
+    u_harness.tick();
     healthy = 1'b1;
-    expect_all_stopped("after the health loss");
-    tick(READBACK_CYCLES + $urandom_range(HALF_PERIOD_CYCLES, 0));
-    inject_cycle = now();
-    u_field.inject(index, FIELD_STUCK_ON);
+    u_harness.expect_all_stopped("after the health loss");
+    u_harness.tick(READBACK_CYCLES + $urandom_range(HALF_PERIOD_CYCLES, 0));
+    inject_cycle = u_harness.now();
+    u_harness.u_field.inject(index, FIELD_STUCK_ON);
     expect_stuck_on_effects(index, inject_cycle + 2, "stuck-on after a health loss");
-    expect_bit("health_lost_o", health_lost, 1'b1);
+    u_harness.expect_bit("health_lost_o", health_lost, 1'b1);
     $display(
         "stuck_on_idle: output %0d, idle, latched off and after a health loss (%02h running until cycle %0d): stopped everything one cycle after detection",
         index, running, health_cycle);
@@ -1612,34 +1415,28 @@ module tb_glint_vital_driver
     int unsigned edge_cycle;
     int unsigned index;
     int unsigned victim;
-    set_cycle_limit(2 * (8 * PERIOD + 300) + 2 * NUM_OUTPUTS * HALF_PERIOD_CYCLES);
+    u_harness.set_cycle_limit(2 * (8 * PERIOD + 300) + 2 * NUM_OUTPUTS * HALF_PERIOD_CYCLES);
     // stuck high after a falling edge of a running output
-    restart();
-    set_gaps(0, 0);
-    refresh_gap = QUIET_REFRESH_GAP;
-    refresh_on = 1'b1;
+    restart_refreshed();
     index = $urandom_range(NUM_OUTPUTS - 1, 0);
     energize_staggered(OUTPUT_MASK, HALF_PERIOD_CYCLES);
     wait_edge(index, 1'b0, 2 * PERIOD, edge_cycle);
-    u_field.inject(index, FIELD_STUCK_ON);
+    u_harness.u_field.inject(index, FIELD_STUCK_ON);
     expect_stuck_on_effects(index, edge_cycle + READBACK_CYCLES, "stuck high after a fall");
     if (NUM_OUTPUTS < 2) begin
       $display("stuck_on_toggling: one output, no crossed readback to try");
       return;
     end
     // an idle output's readback crossed with a running output's drive
-    restart();
-    set_gaps(0, 0);
-    refresh_gap = QUIET_REFRESH_GAP;
-    refresh_on  = 1'b1;
-    u_field.set_jitter(0);
+    restart_refreshed();
+    u_harness.u_field.set_jitter(0);
     victim = (index + 1) % NUM_OUTPUTS;
     send_command(random_upper(output_bit(index)));
     wait_edge(index, 1'b0, PERIOD, edge_cycle);
-    wait_cycle(edge_cycle + FIELD_LATENCY_MAX + 1);
-    u_field.inject(victim, FIELD_CROSSED, index);
+    u_harness.wait_cycle(edge_cycle + field_latency_max(READBACK_CYCLES) + 1);
+    u_harness.u_field.inject(victim, FIELD_CROSSED, index);
     wait_edge(index, 1'b1, PERIOD, edge_cycle);
-    expect_stuck_on_effects(victim, edge_cycle + u_field.latency[victim] + 2,
+    expect_stuck_on_effects(victim, edge_cycle + u_harness.u_field.latency[victim] + 2,
                             "idle readback crossed with a running output");
     $display(
         "stuck_on_toggling: output %0d stuck high after a fall, output %0d crossed with it: stuck-on both times",
@@ -1651,11 +1448,8 @@ module tb_glint_vital_driver
     int unsigned inject_cycle;
     int unsigned open_index;
     int unsigned stuck_index;
-    set_cycle_limit(6 * PERIOD + 400 + NUM_OUTPUTS * HALF_PERIOD_CYCLES);
-    restart();
-    set_gaps(0, 0);
-    refresh_gap = QUIET_REFRESH_GAP;
-    refresh_on  = 1'b1;
+    u_harness.set_cycle_limit(6 * PERIOD + 400 + NUM_OUTPUTS * HALF_PERIOD_CYCLES);
+    restart_refreshed();
     open_index  = $urandom_range(NUM_OUTPUTS - 1, 0);
     stuck_index = (open_index + 1) % NUM_OUTPUTS;
     if (NUM_OUTPUTS > 1) begin
@@ -1667,31 +1461,34 @@ module tb_glint_vital_driver
     // both seen in c + 2, inside the open output's high half and window
     inject_cycle = edge_cycle + READBACK_CYCLES - 2 +
         $urandom_range(HALF_PERIOD_CYCLES - 1 - READBACK_CYCLES, 0);
-    wait_cycle(inject_cycle);
-    u_field.inject(open_index, FIELD_OPEN);
+    u_harness.wait_cycle(inject_cycle);
+    u_harness.u_field.inject(open_index, FIELD_OPEN);
     if (NUM_OUTPUTS > 1) begin
-      u_field.inject(stuck_index, FIELD_STUCK_ON);
-      wait_cycle(inject_cycle + 2);
-      expect_bit("open_detect in the common cycle", obs_open_detect[open_index], 1'b1);
-      expect_bit("stuck_on_detect in the common cycle", obs_stuck_on_detect[stuck_index], 1'b1);
-      tick();
-      expect_bit("open_fault_o after both", open_fault[open_index], 1'b1);
-      expect_bit("stuck_on_fault_o after both", stuck_on_fault[stuck_index], 1'b1);
+      u_harness.u_field.inject(stuck_index, FIELD_STUCK_ON);
+      u_harness.wait_cycle(inject_cycle + 2);
+      u_harness.expect_bit("open_detect in the common cycle", u_harness.obs_open_detect[open_index],
+                           1'b1);
+      u_harness.expect_bit("stuck_on_detect in the common cycle",
+                           u_harness.obs_stuck_on_detect[stuck_index], 1'b1);
+      u_harness.tick();
+      u_harness.expect_bit("open_fault_o after both", open_fault[open_index], 1'b1);
+      u_harness.expect_bit("stuck_on_fault_o after both", stuck_on_fault[stuck_index], 1'b1);
     end else begin
       // one output: the open fault meets a health loss in the same cycle
-      wait_cycle(inject_cycle + 2);
+      u_harness.wait_cycle(inject_cycle + 2);
       healthy = 1'b0;
       #(DRIVE_DELAY);
-      expect_bit("open_detect in the common cycle", obs_open_detect[open_index], 1'b1);
-      tick();
+      u_harness.expect_bit("open_detect in the common cycle", u_harness.obs_open_detect[open_index],
+                           1'b1);
+      u_harness.tick();
       healthy = 1'b1;
-      expect_bit("open_fault_o after both", open_fault[open_index], 1'b1);
-      expect_bit("health_lost_o after both", health_lost, 1'b1);
+      u_harness.expect_bit("open_fault_o after both", open_fault[open_index], 1'b1);
+      u_harness.expect_bit("health_lost_o after both", health_lost, 1'b1);
     end
-    expect_all_stopped("after both kinds");
+    u_harness.expect_all_stopped("after both kinds");
     repeat (PERIOD) begin
-      tick();
-      expect_all_stopped("after both kinds");
+      u_harness.tick();
+      u_harness.expect_all_stopped("after both kinds");
     end
     $display("fault_both_kinds: open on output %0d and %s in cycle %0d: both flags, all stopped",
              open_index, NUM_OUTPUTS > 1 ? $sformatf("stuck-on on output %0d", stuck_index)
@@ -1708,14 +1505,14 @@ module tb_glint_vital_driver
     int unsigned latency_max;
     int unsigned stop_latency;
     int unsigned trials;
-    set_cycle_limit((PERIOD + 1) * (PERIOD + 3 * HALF_PERIOD_CYCLES + 40));
+    u_harness.set_cycle_limit((PERIOD + 1) * (PERIOD + 3 * HALF_PERIOD_CYCLES + 40));
     latency_max = 0;
     trials = 0;
     // position -1 is the cycle before output 0's first rise
     for (int position = -1; position < int'(PERIOD); position++) begin
       restart(2);
       set_gaps(0, 0);
-      u_field.set_jitter(0);
+      u_harness.u_field.set_jitter(0);
       send_flit(random_upper(8'h01), flit_cycle);
       start_cycle  = flit_cycle + 2;
       health_cycle = int'(start_cycle) + position;
@@ -1724,20 +1521,20 @@ module tb_glint_vital_driver
       if (position % 2 == 0 && (SENDER_CREDITS > 1 || health_cycle >= flit_cycle + 3)) begin
         flit_at(health_cycle - 1, random_upper(8'h03));
       end else if (health_cycle >= flit_cycle + 2 - (SENDER_CREDITS > 1 ? 1 : 0)) begin
-        wait_cycle(health_cycle - 1);
+        u_harness.wait_cycle(health_cycle - 1);
         u_sender.send(random_upper(8'h03));
       end
-      wait_cycle(health_cycle);
+      u_harness.wait_cycle(health_cycle);
       hold = (position % 2 == 0) ? 1 : $urandom_range(HALF_PERIOD_CYCLES + 2, 2);
-      expect_bit("health_lost_o in h", health_lost, 1'b0);
+      u_harness.expect_bit("health_lost_o in h", health_lost, 1'b0);
       healthy = 1'b0;
       stop_latency = NEVER;
       for (int unsigned cycle = 1; cycle <= hold + HALF_PERIOD_CYCLES + 2; cycle++) begin
-        tick();
+        u_harness.tick();
         if (cycle == hold) healthy = 1'b1;
         if (stop_latency == NEVER && drive == '0 && master_enable === 1'b0) stop_latency = cycle;
         expect_stopped_after("h, h = output 0's start + position", cycle, position);
-        expect_bit("health_lost_o after h", health_lost, 1'b1);
+        u_harness.expect_bit("health_lost_o after h", health_lost, 1'b1);
       end
       if (stop_latency != NEVER && stop_latency > latency_max) latency_max = stop_latency;
       trials++;
@@ -1756,17 +1553,17 @@ module tb_glint_vital_driver
     int unsigned expiry;
     logic [7:0] first_cmd;
     logic [7:0] second_cmd;
-    set_cycle_limit(7 * REFRESH_CYCLES + 8 * PERIOD + 400);
+    u_harness.set_cycle_limit(7 * REFRESH_CYCLES + 8 * PERIOD + 400);
     // from reset, no flit
     restart();
-    wait_cycle(REFRESH_CYCLES - 1);
-    expect_bit("expired in REFRESH_CYCLES - 1", obs_expired, 1'b0);
-    tick();
-    expect_bit("expired in REFRESH_CYCLES", obs_expired, 1'b1);
-    expect_bit("stale_o in REFRESH_CYCLES", stale, 1'b0);
-    tick();
-    expect_bit("stale_o in REFRESH_CYCLES + 1", stale, 1'b1);
-    expect_bit("stop_all after an expiry", obs_stop_all, 1'b0);
+    u_harness.wait_cycle(REFRESH_CYCLES - 1);
+    u_harness.expect_bit("expired in REFRESH_CYCLES - 1", u_harness.obs_expired, 1'b0);
+    u_harness.tick();
+    u_harness.expect_bit("expired in REFRESH_CYCLES", u_harness.obs_expired, 1'b1);
+    u_harness.expect_bit("stale_o in REFRESH_CYCLES", stale, 1'b0);
+    u_harness.tick();
+    u_harness.expect_bit("stale_o in REFRESH_CYCLES + 1", stale, 1'b1);
+    u_harness.expect_bit("stop_all after an expiry", u_harness.obs_stop_all, 1'b0);
     // after a flit in f: expiry in f + R + 1, stale_o in f + R + 2, drives
     // low from f + R + 3, the master enable going on
     restart();
@@ -1775,53 +1572,58 @@ module tb_glint_vital_driver
     flit_at(2, first_cmd);
     flit_cycle = 2;
     expiry = flit_cycle + REFRESH_CYCLES + 1;
-    wait_cycle(expiry - 1);
-    expect_bit("expired in the last permitted cycle", obs_expired, 1'b0);
-    tick();
-    expect_bit("expired in f + R + 1", obs_expired, 1'b1);
-    expect_outputs("cmd in the expiry cycle", obs_cmd, first_cmd[NUM_OUTPUTS-1:0]);
-    expect_bit("stale_o in the expiry cycle", stale, 1'b0);
-    tick();
-    expect_outputs("cmd in f + R + 2", obs_cmd, '0);
-    expect_bit("stale_o in f + R + 2", stale, 1'b1);
-    tick();
-    expect_outputs("drive_o in f + R + 3", drive, '0);
+    u_harness.wait_cycle(expiry - 1);
+    u_harness.expect_bit("expired in the last permitted cycle", u_harness.obs_expired, 1'b0);
+    u_harness.tick();
+    u_harness.expect_bit("expired in f + R + 1", u_harness.obs_expired, 1'b1);
+    u_harness.expect_outputs("cmd in the expiry cycle", u_harness.obs_cmd,
+                             first_cmd[NUM_OUTPUTS-1:0]);
+    u_harness.expect_bit("stale_o in the expiry cycle", stale, 1'b0);
+    u_harness.tick();
+    u_harness.expect_outputs("cmd in f + R + 2", u_harness.obs_cmd, '0);
+    u_harness.expect_bit("stale_o in f + R + 2", stale, 1'b1);
+    u_harness.tick();
+    u_harness.expect_outputs("drive_o in f + R + 3", drive, '0);
     repeat (PERIOD + 1) begin
-      tick();
-      expect_outputs("drive_o after the expiry", drive, '0);
+      u_harness.tick();
+      u_harness.expect_outputs("drive_o after the expiry", drive, '0);
     end
-    expect_bit("stop_all after the expiry", obs_stop_all, 1'b0);
-    expect_event("expiry");
+    u_harness.expect_bit("stop_all after the expiry", u_harness.obs_stop_all, 1'b0);
+    u_harness.expect_event("expiry");
     // a flit in the last permitted cycle f + R prevents the expiry
     restart();
     set_gaps(0, 0);
     first_cmd = random_upper(OUTPUT_MASK);
     flit_at(2, first_cmd);
     flit_at(2 + REFRESH_CYCLES, first_cmd);
-    tick();
-    expect_bit("expired after a flit in the last permitted cycle", obs_expired, 1'b0);
-    expect_number("fresh_count after a flit in the last permitted cycle", 32'(obs_fresh_count),
-                  32'(0));
-    wait_cycle(2 + 2 * REFRESH_CYCLES + 1);
-    expect_bit("expired R + 1 after the second flit", obs_expired, 1'b1);
-    tick();
-    expect_bit("stale_o R + 2 after the second flit", stale, 1'b1);
+    u_harness.tick();
+    u_harness.expect_bit("expired after a flit in the last permitted cycle", u_harness.obs_expired,
+                         1'b0);
+    u_harness.expect_number("fresh_count after a flit in the last permitted cycle",
+                            32'(u_harness.obs_fresh_count), 32'(0));
+    u_harness.wait_cycle(2 + 2 * REFRESH_CYCLES + 1);
+    u_harness.expect_bit("expired R + 1 after the second flit", u_harness.obs_expired, 1'b1);
+    u_harness.tick();
+    u_harness.expect_bit("stale_o R + 2 after the second flit", stale, 1'b1);
     // a flit in the expiry cycle is applied, and stale_o rises anyway
     restart();
     set_gaps(0, 0);
-    u_field.set_jitter(0);
+    u_harness.u_field.set_jitter(0);
     first_cmd  = random_upper(OUTPUT_MASK);
     second_cmd = random_upper(8'($urandom) | 8'h01);
     flit_at(2, first_cmd);
     flit_at(2 + REFRESH_CYCLES + 1, second_cmd);
-    expect_bit("expired with the late flit", obs_expired, 1'b1);
-    tick();
-    expect_outputs("cmd after the late flit", obs_cmd, second_cmd[NUM_OUTPUTS-1:0]);
-    expect_bit("stale_o after the late flit", stale, 1'b1);
-    expect_number("fresh_count after the late flit", 32'(obs_fresh_count), 32'(0));
-    tick(2);
-    expect_outputs("running outputs after the late flit", obs_run, second_cmd[NUM_OUTPUTS-1:0]);
-    expect_event("expiry");
+    u_harness.expect_bit("expired with the late flit", u_harness.obs_expired, 1'b1);
+    u_harness.tick();
+    u_harness.expect_outputs("cmd after the late flit", u_harness.obs_cmd,
+                             second_cmd[NUM_OUTPUTS-1:0]);
+    u_harness.expect_bit("stale_o after the late flit", stale, 1'b1);
+    u_harness.expect_number("fresh_count after the late flit", 32'(u_harness.obs_fresh_count),
+                            32'(0));
+    u_harness.tick(2);
+    u_harness.expect_outputs("running outputs after the late flit", u_harness.obs_run,
+                             second_cmd[NUM_OUTPUTS-1:0]);
+    u_harness.expect_event("expiry");
     $display(
         "freshness_expiry: expiry in cycle %0d from reset and in f + %0d after a flit; prevented by a flit in f + %0d; a flit in the expiry cycle applied",
         REFRESH_CYCLES, REFRESH_CYCLES + 1, REFRESH_CYCLES);
@@ -1830,30 +1632,30 @@ module tb_glint_vital_driver
   task automatic t_freshness_recovery();
     int unsigned flit_cycle;
     logic [7:0] data;
-    set_cycle_limit(3 * REFRESH_CYCLES + 8 * PERIOD + 400);
+    u_harness.set_cycle_limit(3 * REFRESH_CYCLES + 8 * PERIOD + 400);
     restart();
     set_gaps(0, 0);
-    u_field.set_jitter(0);
+    u_harness.u_field.set_jitter(0);
     data = random_upper(OUTPUT_MASK);
     send_flit(data, flit_cycle);
     for (int unsigned expiry_index = 0; expiry_index < 2; expiry_index++) begin
-      wait_cycle(flit_cycle + REFRESH_CYCLES + 3);
-      expect_outputs("drive_o after the expiry", drive, '0);
-      expect_bit("stale_o after the expiry", stale, 1'b1);
-      tick($urandom_range(PERIOD, 1));
+      u_harness.wait_cycle(flit_cycle + REFRESH_CYCLES + 3);
+      u_harness.expect_outputs("drive_o after the expiry", drive, '0);
+      u_harness.expect_bit("stale_o after the expiry", stale, 1'b1);
+      u_harness.tick($urandom_range(PERIOD, 1));
       // the next flit energizes in k+2 with a phase of its own
       send_flit(data, flit_cycle);
       foreach (phase_start[n]) phase_start[n] = data[n] ? flit_cycle + 2 : NEVER;
       phase_watch_on = 1'b1;
-      tick();
-      expect_outputs("drive_o in k+1 after the expiry", drive, '0);
-      tick();
-      expect_outputs("drive_o in k+2 after the expiry", drive, data[NUM_OUTPUTS-1:0]);
-      tick(PERIOD);
+      u_harness.tick();
+      u_harness.expect_outputs("drive_o in k+1 after the expiry", drive, '0);
+      u_harness.tick();
+      u_harness.expect_outputs("drive_o in k+2 after the expiry", drive, data[NUM_OUTPUTS-1:0]);
+      u_harness.tick(PERIOD);
       phase_watch_on = 1'b0;
-      expect_bit("stale_o stays high", stale, 1'b1);
+      u_harness.expect_bit("stale_o stays high", stale, 1'b1);
     end
-    expect_bit("stop_all", obs_stop_all, 1'b0);
+    u_harness.expect_bit("stop_all", u_harness.obs_stop_all, 1'b0);
     $display(
         "freshness_recovery: two expiries, each cured by the next flit in k+2, stale_o sticky");
   endtask
@@ -1866,56 +1668,60 @@ module tb_glint_vital_driver
     int unsigned index;
     logic [7:0] data;
     causes = (SENDER_CREDITS == 1) ? 4 : 3;
-    set_cycle_limit(causes * (6 * PERIOD + NUM_FLITS * 8 + 300));
+    u_harness.set_cycle_limit(causes * (6 * PERIOD + NUM_FLITS * 8 + 300));
     for (int unsigned cause = 0; cause < causes; cause++) begin
       string what;
       restart();
       set_gaps(0, 0);
       index = $urandom_range(NUM_OUTPUTS - 1, 0);
       energize_staggered(OUTPUT_MASK, HALF_PERIOD_CYCLES / 2 + 1);
-      tick(READBACK_CYCLES + 2);
+      u_harness.tick(READBACK_CYCLES + 2);
       case (cause)
         0: begin
           what = "health loss";
           healthy = 1'b0;
-          tick();
+          u_harness.tick();
           healthy = 1'b1;
         end
         1: begin
           what = "stuck-on";
-          u_field.inject(index, FIELD_STUCK_ON);
-          while (stuck_on_fault[index] !== 1'b1 && now() < 8 * PERIOD) tick();
+          u_harness.u_field.inject(index, FIELD_STUCK_ON);
+          while (stuck_on_fault[index] !== 1'b1 && u_harness.now() < 8 * PERIOD) u_harness.tick();
         end
         2: begin
           what = "open";
-          u_field.inject(index, FIELD_OPEN);
-          while (open_fault[index] !== 1'b1 && now() < 8 * PERIOD) tick();
+          u_harness.u_field.inject(index, FIELD_OPEN);
+          while (open_fault[index] !== 1'b1 && u_harness.now() < 8 * PERIOD) u_harness.tick();
         end
         default: begin
           what = "protocol violation";
           send_command(current_cmd);
           u_sender.violate_next();
           u_sender.send(current_cmd);
-          tick(2);
-          expect_bit("protocol_fault_o", protocol_fault, 1'b1);
+          u_harness.tick(2);
+          u_harness.expect_bit("protocol_fault_o", protocol_fault, 1'b1);
         end
       endcase
       for (int unsigned flit = 0; flit < NUM_FLITS; flit++) begin
-        tick($urandom_range(3, 1));
+        u_harness.tick($urandom_range(3, 1));
         data = 8'($urandom);
         send_command(data);
-        expect_bit($sformatf("after %s: flit_taken", what), obs_flit_taken, 1'b1);
-        tick();
-        expect_bit($sformatf("after %s: cmd_credit_o", what), cmd_credit, 1'b1);
-        expect_outputs($sformatf("after %s: cmd", what), obs_cmd, data[NUM_OUTPUTS-1:0]);
-        expect_number($sformatf("after %s: fresh_count", what), 32'(obs_fresh_count), 32'(0));
+        u_harness.expect_bit($sformatf("after %s: flit_taken", what), u_harness.obs_flit_taken,
+                             1'b1);
+        u_harness.tick();
+        u_harness.expect_bit($sformatf("after %s: cmd_credit_o", what), cmd_credit, 1'b1);
+        u_harness.expect_outputs($sformatf("after %s: cmd", what), u_harness.obs_cmd,
+                                 data[NUM_OUTPUTS-1:0]);
+        u_harness.expect_number($sformatf("after %s: fresh_count", what),
+                                32'(u_harness.obs_fresh_count), 32'(0));
         if (cause == 2)
-          expect_bit($sformatf("after %s: drive_o[%0d]", what, index), drive[index], 1'b0);
-        else expect_all_stopped($sformatf("after %s", what));
+          u_harness.expect_bit($sformatf("after %s: drive_o[%0d]", what, index), drive[index],
+                               1'b0);
+        else u_harness.expect_all_stopped($sformatf("after %s", what));
       end
       $display("flit_after_fault: after %s, %0d flits taken, loaded and credited", what, NUM_FLITS);
     end
-    expect_event("flit_after_stop");
+    u_harness.expect_event("flit_after_stop");
   endtask
 
   // Resets at random cycles in every kind of situation; flits presented
@@ -1927,7 +1733,7 @@ module tb_glint_vital_driver
     int unsigned flag_kind;
     int unsigned index;
     int unsigned waited;
-    set_cycle_limit(NUM_RESETS * (2 * REFRESH_CYCLES + 4 * PERIOD + 200));
+    u_harness.set_cycle_limit(NUM_RESETS * (2 * REFRESH_CYCLES + 4 * PERIOD + 200));
     foreach (landed[s]) landed[s] = 0;
     flag_kind = 0;
     restart();
@@ -1940,8 +1746,8 @@ module tb_glint_vital_driver
       case (situation)
         0: begin
           // outputs running, at a random place
-          tick($urandom_range(PERIOD, 1));
-          if (drive != '0 || obs_run != '0) landed[situation]++;
+          u_harness.tick($urandom_range(PERIOD, 1));
+          if (drive != '0 || u_harness.obs_run != '0) landed[situation]++;
         end
         1: begin
           // inside the readback window of an edge
@@ -1949,7 +1755,7 @@ module tb_glint_vital_driver
           while (!in_window(
               index
           ) && waited < 2 * PERIOD) begin
-            tick();
+            u_harness.tick();
             waited++;
           end
           if (in_window(index)) landed[situation]++;
@@ -1958,69 +1764,70 @@ module tb_glint_vital_driver
           // a flit taken in this cycle, its credit owed
           sender_send(random_upper(current_cmd));
           waited = 0;
-          while (!port_flit_taken && waited < SEND_LIMIT) begin
-            tick();
+          while (!u_harness.port_flit_taken && waited < SEND_LIMIT) begin
+            u_harness.tick();
             waited++;
           end
-          if (port_flit_taken) landed[situation]++;
+          if (u_harness.port_flit_taken) landed[situation]++;
         end
         3: begin
           // a flag set: each kind in turn
           case (flag_kind % ((SENDER_CREDITS == 1) ? 5 : 4))
             0: begin
               healthy = 1'b0;
-              tick();
+              u_harness.tick();
               healthy = 1'b1;
             end
             1: begin
-              u_field.inject(index, FIELD_STUCK_ON);
+              u_harness.u_field.inject(index, FIELD_STUCK_ON);
               waited = 0;
               while (stuck_on_fault == '0 && waited < 2 * PERIOD + 8) begin
-                tick();
+                u_harness.tick();
                 waited++;
               end
             end
             2: begin
-              u_field.inject(index, FIELD_OPEN);
+              u_harness.u_field.inject(index, FIELD_OPEN);
               waited = 0;
               while (open_fault == '0 && waited < 2 * PERIOD + 8) begin
-                tick();
+                u_harness.tick();
                 waited++;
               end
             end
             3: begin
-              wait_cycle(last_sent_cycle + REFRESH_CYCLES + 2);
+              u_harness.wait_cycle(last_sent_cycle + REFRESH_CYCLES + 2);
             end
             default: begin
               send_command(current_cmd);
               u_sender.violate_next();
               u_sender.send(current_cmd);
-              tick(2);
+              u_harness.tick(2);
             end
           endcase
           flag_kind++;
-          tick($urandom_range(4, 0));
+          u_harness.tick($urandom_range(4, 0));
           if (!flags_clear()) landed[situation]++;
         end
         default: begin
           // in an expiry cycle
-          wait_cycle(last_sent_cycle + REFRESH_CYCLES + 1);
-          if (obs_expired === 1'b1) landed[situation]++;
+          u_harness.wait_cycle(last_sent_cycle + REFRESH_CYCLES + 1);
+          if (u_harness.obs_expired === 1'b1) landed[situation]++;
         end
       endcase
       begin_reset();
       healthy = chance(50);
       wide_sender_on = 1'b0;
-      field_defaults();
+      u_harness.field_defaults();
       end_reset($urandom_range(5, 1), 1'b1);
       healthy = 1'b1;
       // as from reset: no credit for a flit of the reset, S at its reset value
-      expect_bit("cmd_credit_o in cycle 0", cmd_credit, 1'b0);
-      expect_outputs("cmd in cycle 0", obs_cmd, '0);
-      expect_number("sender_credits in cycle 0", 32'(obs_sender_credits), 32'(SENDER_CREDITS));
-      tick();
-      expect_bit("cmd_credit_o in cycle 1", cmd_credit, 1'b0);
-      expect_bit("master_enable_o in cycle 1", master_enable, 1'b1);
+      u_harness.expect_bit("cmd_credit_o in cycle 0", cmd_credit, 1'b0);
+      u_harness.expect_outputs("cmd in cycle 0", u_harness.obs_cmd, '0);
+      u_harness.expect_number("sender_credits in cycle 0", 32'(u_harness.obs_sender_credits),
+                              32'(SENDER_CREDITS));
+      u_harness.tick();
+      u_harness.expect_bit("cmd_credit_o in cycle 1", cmd_credit, 1'b0);
+      u_harness.expect_bit("master_enable_o in cycle 1", master_enable, 1'b1);
     end
     foreach (landed[s]) begin
       if (landed[s] == 0) checks.report_error($sformatf("no reset landed in situation %0d", s));
@@ -2047,7 +1854,7 @@ module tb_glint_vital_driver
     int unsigned violations;
     phase_cycles = (6 * PERIOD > 1500) ? 6 * PERIOD : 1500;
     long_phase_cycles = REFRESH_CYCLES + REFRESH_CYCLES / 2 + PERIOD + 64;
-    set_cycle_limit(NUM_PHASES * (phase_cycles + long_phase_cycles + 100) + 1000);
+    u_harness.set_cycle_limit(NUM_PHASES * (phase_cycles + long_phase_cycles + 100) + 1000);
     resets = 0;
     health_losses = 0;
     violations = 0;
@@ -2099,9 +1906,9 @@ module tb_glint_vital_driver
       set_gaps(gap_min, gap_max);
       cycles = long_gaps ? long_phase_cycles : phase_cycles;
       for (int unsigned n = 0; n < NUM_OUTPUTS; n++) begin
-        u_field.set_latency(n, $urandom_range(READBACK_CYCLES - 3, 0));
+        u_harness.u_field.set_latency(n, $urandom_range(READBACK_CYCLES - 3, 0));
       end
-      u_field.set_jitter(chance(70) ? JITTER_PERCENT : 0);
+      u_harness.u_field.set_jitter(chance(70) ? JITTER_PERCENT : 0);
       change_percent = $urandom_range(100, 5);
       kind = vm_field_fault_e'(int'(FIELD_OPEN) + phase % NUM_KINDS);
       index = $urandom_range(NUM_OUTPUTS - 1, 0);
@@ -2124,14 +1931,14 @@ module tb_glint_vital_driver
         if (phase_cycle == violate_at) begin
           set_gaps(0, 0);
           violation_armed = 1'b1;
-        end else if (violation_armed && port_flit_taken && sender_queued() != 0) begin
+        end else if (violation_armed && u_harness.port_flit_taken && sender_queued() != 0) begin
           u_sender.violate_next();
           set_gaps(gap_min, gap_max);
           violation_armed = 1'b0;
           violations++;
         end
         if (phase_cycle == fault_at) begin
-          u_field.inject(index, kind, (index + 1) % NUM_OUTPUTS);
+          u_harness.u_field.inject(index, kind, (index + 1) % NUM_OUTPUTS);
           injected[int'(kind)]++;
           // an open kind shows only on an output that runs: the commands
           // keep it energized from here on
@@ -2146,7 +1953,7 @@ module tb_glint_vital_driver
           end_reset($urandom_range(4, 1), chance(50));
           resets++;
         end
-        tick();
+        u_harness.tick();
       end
       healthy = 1'b1;
     end
@@ -2158,15 +1965,16 @@ module tb_glint_vital_driver
         injected[FIELD_CROSSED]);
     $display(
         "random: %0d cycles with open detections, %0d with stuck-on detections, %0d with healthy_i low, %0d expiries, %0d violations",
-        u_monitor.events_of("open_detect"), u_monitor.events_of("stuck_on_detect"),
-        u_monitor.events_of("health_low"), u_monitor.events_of("expiry"), u_monitor.events_of(
-        "protocol_violation"));
+        u_harness.u_monitor.events_of("open_detect"), u_harness.u_monitor.events_of(
+        "stuck_on_detect"), u_harness.u_monitor.events_of("health_low"),
+        u_harness.u_monitor.events_of("expiry"), u_harness.u_monitor.events_of("protocol_violation"
+        ));
     if (resets == 0) checks.report_error("random: no reset");
-    expect_event("open_detect");
-    expect_event("stuck_on_detect");
-    expect_event("health_low");
-    expect_event("expiry");
-    if (SENDER_CREDITS == 1) expect_event("protocol_violation");
+    u_harness.expect_event("open_detect");
+    u_harness.expect_event("stuck_on_detect");
+    u_harness.expect_event("health_low");
+    u_harness.expect_event("expiry");
+    if (SENDER_CREDITS == 1) u_harness.expect_event("protocol_violation");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -2174,9 +1982,7 @@ module tb_glint_vital_driver
   // ---------------------------------------------------------------------------
 
   initial begin
-    checks = new("tb_glint_vital_driver", MAX_ERRORS, DEFAULT_CYCLE_LIMIT);
-    u_monitor.checks = checks;
-    rst_n = 1'b1;
+    u_harness.start_bench("tb_glint_vital_driver", checks, seed, test_name);
     healthy = 1'b1;
     wide_sender_on = 1'b0;
     reset_flit_valid = 1'b0;
@@ -2186,27 +1992,16 @@ module tb_glint_vital_driver
     refresh_gap = QUIET_REFRESH_GAP;
     run_watch_on = 1'b0;
     phase_watch_on = 1'b0;
-    cycle_limit_set = 1'b0;
     resets_while_running = 0;
     resets_with_fault = 0;
     reset_seen = 1'b0;
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
-    void'($urandom(seed));
     u_sender.set_seed(seed);
     u_wide_sender.set_seed(seed + 1);
-    u_field.set_seed(seed);
     $display(
         "tb_glint_vital_driver: TEST=%s SEED=%0d NUM_OUTPUTS=%0d HALF_PERIOD_CYCLES=%0d READBACK_CYCLES=%0d REFRESH_CYCLES=%0d SENDER_CREDITS=%0d",
         test_name, seed, NUM_OUTPUTS, HALF_PERIOD_CYCLES, READBACK_CYCLES, REFRESH_CYCLES,
         SENDER_CREDITS);
-    // rst_ni falls before the first clock edge, whatever the flops' random
-    // initial state.
-    #(DRIVE_DELAY);
-    rst_n = 1'b0;
-    checks.reset_n = 1'b0;
-    reset_seen = 1'b1;
-    tick(RESET_CYCLES);
+    u_harness.first_reset();
     case (test_name)
       "reset_values": t_reset_values();
       "credit_return": t_credit_return();
@@ -2230,12 +2025,8 @@ module tb_glint_vital_driver
       "random": t_random();
       default: checks.report_error($sformatf("unknown test '%s'", test_name));
     endcase
-    tick(2);
-    if (!cycle_limit_set) checks.report_error("the test set no cycle limit of its own");
-    if (u_monitor.compared_cycles == 0) checks.report_error("no cycle compared with the model");
-    $display("tb_glint_vital_driver: %0d checks, %0d cycles compared with the model",
-             checks.check_count, u_monitor.compared_cycles);
-    checks.finish_test();
+    u_harness.tick(2);
+    u_harness.finish_bench("");
   end
 
 endmodule
