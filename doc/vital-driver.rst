@@ -938,6 +938,15 @@ piece                               what it does
                                     (readback high from that cycle), crossed (readback follows
                                     another output's drive) and late edge (one chosen edge with a
                                     chosen lag). Resets with the driver
+``glint_vital_monitor``             compares the driver's ports and observation nets with
+(``common/``)                       ``glint_vital_model`` in every cycle
+``glint_vital_harness``             clock, reset, the driver, the field model, the monitor and
+(``common/``)                       the observation nets, with the checks both benches share
+                                    (credit the clock after a taken flit and never otherwise;
+                                    every drive and the master enable stopped the clock after
+                                    ``healthy_i`` falls) and the bench tasks; both benches
+                                    instantiate it. ``glint_vital_bench_pkg`` holds their
+                                    timing constants
 sender BFM (``tests/common/``)      the solver's sender BFM on the command channel, with
                                     SENDER_CREDITS credits and random gaps on the run's seed,
                                     down to a flit every clock; its violation mode sends a flit
