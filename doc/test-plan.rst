@@ -110,21 +110,26 @@ A ``run`` line passes only with exit status 0, a ``TEST PASSED`` line and no
 that fails today: it runs, its result is printed, and it does not fail
 ``make test``; it is also listed in the README's known issues.
 
-==============  ===================  =============================================
-list            bench                builds (parameters)
-==============  ===================  =============================================
-``unit_a``      tb_glint_in_port     in_port_c1, c3, c4, c16 (IN_CREDITS)
-``unit_a``      tb_glint_out_port    out_port_c1, c2, c4, c16 (OUT_CREDITS)
-``unit_a``      tb_glint_supervisor  supervisor_w16, w37, w4096, w65537
-                                     (WDOG_CYCLES; 65537 needs a 17-bit count)
-``top``         tb_glint_solver      top_default (IN_CREDITS 4, OUT_CREDITS 4,
-                                     WDOG_CYCLES 4096), top_in3_out2 (3, 2, 4096),
-                                     top_wdog64 (4, 4, 64)
-``tb_lib``      tb_glint_tb_lib      tb_lib (4, 4), tb_lib_3_1 (3, 1)
-``gate``        tb_glint_solver_gate        gate_rtl (default parameters)
-``unit_b``      tb_glint_fetch_ctrl  fetch_ctrl (no parameters)
-``unit_b``      tb_glint_datapath    datapath (no parameters)
-==============  ===================  =============================================
+==============  ====================  =============================================
+list            bench                 builds (parameters)
+==============  ====================  =============================================
+``unit_a``      tb_glint_in_port      in_port_c1, c3, c4, c16 (IN_CREDITS)
+``unit_a``      tb_glint_out_port     out_port_c1, c2, c4, c16 (OUT_CREDITS)
+``unit_a``      tb_glint_supervisor   supervisor_w16, w37, w4096, w65537
+                                      (WDOG_CYCLES; 65537 needs a 17-bit count)
+``top``         tb_glint_solver       top_default (IN_CREDITS 4, OUT_CREDITS 4,
+                                      WDOG_CYCLES 4096), top_in3_out2 (3, 2, 4096),
+                                      top_wdog64 (4, 4, 64)
+``formal_sva``  tb_glint_solver       the three top builds again, with the formal
+                                      checker bound in (see Formal)
+``tb_lib``      tb_glint_tb_lib       tb_lib (4, 4), tb_lib_3_1 (3, 1)
+``gate``        tb_glint_solver_gate  gate_rtl (default parameters)
+``unit_b``      tb_glint_fetch_ctrl   fetch_ctrl (no parameters)
+``unit_b``      tb_glint_datapath     datapath (no parameters)
+==============  ====================  =============================================
+
+The companion blocks' lists (``lockstep_*``, ``vital_*``) are in their own
+specifications' test plans.
 
 Unit tests
 ==========
@@ -560,11 +565,3 @@ value of the fetch address, which no port shows since the first fetch
 overwrites it) only by ``a_reset_values``; m16 and m21 also by the bench's
 own checks when assertions are off. m04 (a credit overflow in the cycle of a
 sent flit) is caught only by the supervisor bench's ``random`` test.
-
-Not yet built
-=============
-
-- Coverage: line and branch coverage of the RTL with exclusions, and the
-  reading of the cover points above.
-- Formal: SymbiYosys proofs of the key control properties.
-- Mutants: the table of one-line RTL faults and the tests that catch them.
