@@ -1270,6 +1270,13 @@ model              ``glint_lockstep_model``, a class in
                    inputs, both bundles and the request; it predicts every output
                    of the next cycle, and ``trip``, ``mismatch`` and the self-test
                    state. Both benches use it.
+harness            ``glint_lockstep_harness`` in ``tests/glint_lockstep/``: the
+                   comparator with its clock, its reset and the bench monitor,
+                   and the nets of Observation points; both benches use it. A
+                   bench drives the system inputs, the request and the two
+                   bundles as the comparator sees them. It also holds the checks
+                   both benches share: the trip cycle, ``fail_safe_o`` cycle and
+                   cause, the latency table and measures, and the lane forces.
 unit bench         ``tb_glint_lockstep`` in ``tests/glint_lockstep/unit/``: the
                    comparator alone. The bench plays both solvers: a random
                    solver-like primary bundle each cycle (``psen_n`` mostly low,

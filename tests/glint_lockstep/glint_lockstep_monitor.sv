@@ -9,56 +9,45 @@ module glint_lockstep_monitor
 #(
     parameter int unsigned DELAY_CYCLES = 2
 ) (
-    input logic                  clk_i,
-    input logic                  rst_ni,
+    input logic           clk_i,
+    input logic           rst_ni,
     // system side
-    input logic                  in_valid_i,
-    input lsm_data_t             in_data_i,
-    input logic                  in_credit_i,
-    input logic                  out_valid_i,
-    input lsm_data_t             out_data_i,
-    input logic                  out_credit_i,
-    input logic                  fail_safe_i,
-    input lsm_cause_t            cause_i,
-    input logic                  selftest_req_i,
-    input logic                  selftest_done_i,
-    input logic                  selftest_pass_i,
+    input logic           in_valid_i,
+    input lsm_data_t      in_data_i,
+    input logic           in_credit_i,
+    input logic           out_valid_i,
+    input lsm_data_t      out_data_i,
+    input logic           out_credit_i,
+    input logic           fail_safe_i,
+    input lsm_cause_t     cause_i,
+    input logic           selftest_req_i,
+    input logic           selftest_done_i,
+    input logic           selftest_pass_i,
     // primary port group
-    input logic                  primary_rst_ni,
-    input logic                  primary_in_valid_i,
-    input lsm_data_t             primary_in_data_i,
-    input logic                  primary_out_credit_i,
-    input logic                  primary_in_credit_i,
-    input logic                  primary_out_valid_i,
-    input lsm_data_t             primary_out_data_i,
-    input logic                  primary_fail_safe_i,
-    input logic           [14:0] primary_address_i,
-    input logic                  primary_psen_n_i,
-    input lsm_data_t             primary_code_i,
+    input logic           primary_rst_ni,
+    input logic           primary_in_valid_i,
+    input lsm_data_t      primary_in_data_i,
+    input logic           primary_out_credit_i,
+    // the primary's outputs and code byte as the comparator sees them
+    input lsm_obs_t       primary_bundle_i,
     // shadow port group
-    input logic                  shadow_rst_ni,
-    input logic                  shadow_in_valid_i,
-    input lsm_data_t             shadow_in_data_i,
-    input logic                  shadow_out_credit_i,
-    input logic                  shadow_in_credit_i,
-    input logic                  shadow_out_valid_i,
-    input lsm_data_t             shadow_out_data_i,
-    input logic                  shadow_fail_safe_i,
-    input logic           [14:0] shadow_address_i,
-    input logic                  shadow_psen_n_i,
-    input lsm_data_t             shadow_code_i,
+    input logic           shadow_rst_ni,
+    input logic           shadow_in_valid_i,
+    input lsm_data_t      shadow_in_data_i,
+    input logic           shadow_out_credit_i,
+    input lsm_obs_t       shadow_bundle_i,
     // observation nets
-    input lsm_obs_t              primary_obs_i,
-    input lsm_obs_t              shadow_obs_i,
-    input lsm_obs_t              primary_delayed_i,
-    input lsm_group_vec_t        inject_a_i,
-    input lsm_group_vec_t        inject_b_i,
-    input lsm_group_vec_t        flag_a_i,
-    input lsm_group_vec_t        flag_b_i,
-    input logic                  trip_i,
-    input lsm_group_vec_t        mismatch_i,
-    input lsm_group_vec_t        selftest_fail_i,
-    input lsm_state_t            state_i
+    input lsm_obs_t       primary_obs_i,
+    input lsm_obs_t       shadow_obs_i,
+    input lsm_obs_t       primary_delayed_i,
+    input lsm_group_vec_t inject_a_i,
+    input lsm_group_vec_t inject_b_i,
+    input lsm_group_vec_t flag_a_i,
+    input lsm_group_vec_t flag_b_i,
+    input logic           trip_i,
+    input lsm_group_vec_t mismatch_i,
+    input lsm_group_vec_t selftest_fail_i,
+    input lsm_state_t     state_i
 );
 
   localparam int unsigned RELEASE_LATENCY = DELAY_CYCLES + 1;
@@ -109,8 +98,19 @@ module glint_lockstep_monitor
     int unsigned cycle;
     lsm_data_t   data;
   } sent_flit_t;
-  // Primary flits on primary_out_valid_i not yet released, oldest first.
-  sent_flit_t  primary_flits_q[$];
+  // Primary flits on primary_out_valid not yet released, oldest first.
+  sent_flit_t primary_flits_q   [$];
+
+  // The primary's outputs that the release rule, the credit gate and the
+  // cover points read.
+  logic       primary_in_credit;
+  logic       primary_out_valid;
+  lsm_data_t  primary_out_data;
+  logic       primary_fail_safe;
+  assign primary_in_credit = primary_bundle_i[LSM_IN_CREDIT_BIT];
+  assign primary_out_valid = primary_bundle_i[LSM_OUT_VALID_BIT];
+  assign primary_out_data  = primary_bundle_i[LSM_OUT_DATA_LSB+:LSM_DATA_W];
+  assign primary_fail_safe = primary_bundle_i[LSM_FAIL_SAFE_BIT];
 
   // Cycle number since the reset release, from the ports alone, for the
   // cover points; the model keeps its own.
@@ -165,24 +165,8 @@ module glint_lockstep_monitor
     now.in_data = in_data_i;
     now.out_credit = out_credit_i;
     now.selftest_req = selftest_req_i;
-    now.primary_obs = lsm_bundle(
-        primary_code_i,
-        primary_psen_n_i,
-        primary_address_i,
-        primary_in_credit_i,
-        primary_out_data_i,
-        primary_out_valid_i,
-        primary_fail_safe_i
-    );
-    now.shadow_obs = lsm_bundle(
-        shadow_code_i,
-        shadow_psen_n_i,
-        shadow_address_i,
-        shadow_in_credit_i,
-        shadow_out_data_i,
-        shadow_out_valid_i,
-        shadow_fail_safe_i
-    );
+    now.primary_obs = primary_bundle_i;
+    now.shadow_obs = shadow_bundle_i;
     now.quiet_a = quiet_a;
     now.quiet_b = quiet_b;
     return now;
@@ -276,8 +260,8 @@ module glint_lockstep_monitor
     end else begin
       release_run = 0;
     end
-    if (primary_out_valid_i === 1'b1) begin
-      primary_flits_q.push_back('{cycle: cycle, data: primary_out_data_i});
+    if (primary_out_valid === 1'b1) begin
+      primary_flits_q.push_back('{cycle: cycle, data: primary_out_data});
     end
   endfunction
 
@@ -380,7 +364,7 @@ module glint_lockstep_monitor
   // The credit gate passes the primary's credit while healthy.
   a_credit_gate :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      in_credit_i == (primary_in_credit_i && !fail_safe_i))
+      in_credit_i == (primary_in_credit && !fail_safe_i))
   else checks.report_error("in_credit_o is not the primary's credit gated by fail_safe_o");
 
   // Self-test handshake: done falls only to acknowledge a request seen in
@@ -442,7 +426,7 @@ module glint_lockstep_monitor
   assign taken_now = selftest_req_i && selftest_done_i && !fail_safe_i && !trip_i;
   assign in_step = state_i != LSM_STATE_IDLE;
   assign under_test = inject_a_i | inject_b_i;
-  assign sources_now = $countones({primary_fail_safe_i, mismatch_i, selftest_fail_i});
+  assign sources_now = $countones({primary_fail_safe, mismatch_i, selftest_fail_i});
   assign code_bytes_differ = primary_delayed_i[LSM_CODE_LSB+:LSM_DATA_W]
       != shadow_obs_i[LSM_CODE_LSB+:LSM_DATA_W];
   always_comb begin
@@ -553,7 +537,7 @@ module glint_lockstep_monitor
 
   cp_lockstep_trip_in_selftest :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      trip_cycle_now && in_step && (primary_fail_safe_i || mismatch_i != '0));
+      trip_cycle_now && in_step && (primary_fail_safe || mismatch_i != '0));
 
   cp_lockstep_code_byte_masked :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

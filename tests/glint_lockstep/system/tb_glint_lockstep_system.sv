@@ -14,14 +14,8 @@ module tb_glint_lockstep_system
     parameter int unsigned WDOG_CYCLES  = 4096
 );
 
-  localparam int unsigned CLK_HALF = 5;
-  localparam int unsigned DRIVE_DELAY = 1;
   localparam int unsigned FIRST_RESET_AT = 1;
-  localparam int unsigned MAX_ERRORS = 20;
-  localparam int unsigned DEFAULT_CYCLE_LIMIT = 2000;
   localparam int unsigned RELEASE_LATENCY = DELAY_CYCLES + 1;
-  localparam int unsigned MISMATCH_TARGET = 2;
-  localparam int unsigned MISMATCH_DESIGN_POINT = 1;
   localparam int unsigned POWER_ON_DONE_CYCLE = 8;
   localparam int unsigned STEP_COUNT = LSM_SELFTEST_STEPS;
   localparam bit [7:0] ILLEGAL_OPCODE = 8'hA5;
@@ -39,7 +33,7 @@ module tb_glint_lockstep_system
   localparam int unsigned INPUT_IDLE_CYCLES = 100;
 
   // ---------------------------------------------------------------------------
-  // Clock, the pair, the stores, the BFMs and the comparator
+  // The pair, the stores, the BFMs and the comparator in its harness
   // ---------------------------------------------------------------------------
 
   logic clk;
@@ -55,7 +49,10 @@ module tb_glint_lockstep_system
   logic [7:0] out_data;
   logic out_credit;
   logic fail_safe;
+  // The trip checks and the monitor read the cause inside the harness.
+  /* verilator lint_off UNUSEDSIGNAL */
   lsm_cause_t cause;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic selftest_req;
   logic selftest_done;
   logic selftest_pass;
@@ -116,11 +113,6 @@ module tb_glint_lockstep_system
       shadow_out_valid,
       shadow_fail_safe
   ) ^ shadow_mask;
-
-  initial begin
-    clk = 1'b0;
-    forever #(CLK_HALF) clk = ~clk;
-  end
 
   // rst_n wakes the copy too, so that it follows a shadow_rst_no that starts
   // low and never changes.
@@ -198,11 +190,11 @@ module tb_glint_lockstep_system
       .out_credit_o(out_credit)
   );
 
-  glint_lockstep #(
+  glint_lockstep_harness #(
       .DELAY_CYCLES(DELAY_CYCLES)
-  ) u_dut (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
+  ) u_harness (
+      .clk_o               (clk),
+      .rst_no              (rst_n),
       .in_valid_i          (in_valid),
       .in_data_i           (in_data),
       .in_credit_o         (in_credit),
@@ -218,77 +210,15 @@ module tb_glint_lockstep_system
       .primary_in_valid_o  (primary_in_valid),
       .primary_in_data_o   (primary_in_data),
       .primary_out_credit_o(primary_out_credit),
-      .primary_in_credit_i (primary_seen[LSM_IN_CREDIT_BIT]),
-      .primary_out_valid_i (primary_seen[LSM_OUT_VALID_BIT]),
-      .primary_out_data_i  (primary_seen[LSM_OUT_DATA_LSB+:LSM_DATA_W]),
-      .primary_fail_safe_i (primary_seen[LSM_FAIL_SAFE_BIT]),
-      .primary_address_i   (primary_seen[LSM_ADDRESS_LSB+:LSM_ADDRESS_W]),
-      .primary_psen_n_i    (primary_seen[LSM_PSEN_N_BIT]),
-      .primary_code_i      (primary_seen[LSM_CODE_LSB+:LSM_DATA_W]),
+      .primary_bundle_i    (primary_seen),
       .shadow_rst_no       (shadow_rst_n),
       .shadow_in_valid_o   (shadow_in_valid),
       .shadow_in_data_o    (shadow_in_data),
       .shadow_out_credit_o (shadow_out_credit),
-      .shadow_in_credit_i  (shadow_seen[LSM_IN_CREDIT_BIT]),
-      .shadow_out_valid_i  (shadow_seen[LSM_OUT_VALID_BIT]),
-      .shadow_out_data_i   (shadow_seen[LSM_OUT_DATA_LSB+:LSM_DATA_W]),
-      .shadow_fail_safe_i  (shadow_seen[LSM_FAIL_SAFE_BIT]),
-      .shadow_address_i    (shadow_seen[LSM_ADDRESS_LSB+:LSM_ADDRESS_W]),
-      .shadow_psen_n_i     (shadow_seen[LSM_PSEN_N_BIT]),
-      .shadow_code_i       (shadow_seen[LSM_CODE_LSB+:LSM_DATA_W])
+      .shadow_bundle_i     (shadow_seen)
   );
 
-  glint_lockstep_monitor #(
-      .DELAY_CYCLES(DELAY_CYCLES)
-  ) u_monitor (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .in_valid_i          (in_valid),
-      .in_data_i           (in_data),
-      .in_credit_i         (in_credit),
-      .out_valid_i         (out_valid),
-      .out_data_i          (out_data),
-      .out_credit_i        (out_credit),
-      .fail_safe_i         (fail_safe),
-      .cause_i             (cause),
-      .selftest_req_i      (selftest_req),
-      .selftest_done_i     (selftest_done),
-      .selftest_pass_i     (selftest_pass),
-      .primary_rst_ni      (primary_rst_n),
-      .primary_in_valid_i  (primary_in_valid),
-      .primary_in_data_i   (primary_in_data),
-      .primary_out_credit_i(primary_out_credit),
-      .primary_in_credit_i (primary_seen[LSM_IN_CREDIT_BIT]),
-      .primary_out_valid_i (primary_seen[LSM_OUT_VALID_BIT]),
-      .primary_out_data_i  (primary_seen[LSM_OUT_DATA_LSB+:LSM_DATA_W]),
-      .primary_fail_safe_i (primary_seen[LSM_FAIL_SAFE_BIT]),
-      .primary_address_i   (primary_seen[LSM_ADDRESS_LSB+:LSM_ADDRESS_W]),
-      .primary_psen_n_i    (primary_seen[LSM_PSEN_N_BIT]),
-      .primary_code_i      (primary_seen[LSM_CODE_LSB+:LSM_DATA_W]),
-      .shadow_rst_ni       (shadow_rst_n),
-      .shadow_in_valid_i   (shadow_in_valid),
-      .shadow_in_data_i    (shadow_in_data),
-      .shadow_out_credit_i (shadow_out_credit),
-      .shadow_in_credit_i  (shadow_seen[LSM_IN_CREDIT_BIT]),
-      .shadow_out_valid_i  (shadow_seen[LSM_OUT_VALID_BIT]),
-      .shadow_out_data_i   (shadow_seen[LSM_OUT_DATA_LSB+:LSM_DATA_W]),
-      .shadow_fail_safe_i  (shadow_seen[LSM_FAIL_SAFE_BIT]),
-      .shadow_address_i    (shadow_seen[LSM_ADDRESS_LSB+:LSM_ADDRESS_W]),
-      .shadow_psen_n_i     (shadow_seen[LSM_PSEN_N_BIT]),
-      .shadow_code_i       (shadow_seen[LSM_CODE_LSB+:LSM_DATA_W]),
-      .primary_obs_i       (u_dut.primary_obs),
-      .shadow_obs_i        (u_dut.shadow_obs),
-      .primary_delayed_i   (u_dut.primary_delayed),
-      .inject_a_i          (u_dut.inject_a),
-      .inject_b_i          (u_dut.inject_b),
-      .flag_a_i            (u_dut.flag_a),
-      .flag_b_i            (u_dut.flag_b),
-      .trip_i              (u_dut.trip),
-      .mismatch_i          (u_dut.u_control.mismatch),
-      .selftest_fail_i     (u_dut.u_control.selftest_fail),
-      .state_i             (u_dut.u_selftest.state_q)
-  );
-
+  // The harness's checker, from start_bench on.
   glint_bench_checker checks;
 
   // ---------------------------------------------------------------------------
@@ -383,23 +313,17 @@ module tb_glint_lockstep_system
   initial begin
     forever begin
       @(negedge clk);
-      #(DRIVE_DELAY);
+      #(u_harness.DRIVE_DELAY);
       if (feed_enable && rst_n === 1'b1 && u_sender.queued() < feed_low_water) begin
         u_sender.send(next_input());
       end
     end
   end
 
-  function automatic void drive_reset(logic level);
-    rst_n = level;
-    if (checks != null) checks.reset_n = level;
-  endfunction
-
   // One clock: masks and the request last one cycle unless held.
   task automatic tick(int unsigned cycles = 1);
     repeat (cycles) begin
-      @(posedge clk);
-      #(DRIVE_DELAY);
+      u_harness.wait_drive_point();
       if (!in_reset) cycle_now++;
       primary_mask = '0;
       shadow_mask  = '0;
@@ -411,47 +335,28 @@ module tb_glint_lockstep_system
     while (in_reset || cycle_now < cycle) tick();
   endtask
 
-  function automatic void set_cycle_limit(int unsigned cycles);
-    checks.max_cycles = checks.total_cycles + cycles;
-  endfunction
-
   function automatic void corrupt_now(bit primary_side, lsm_obs_t mask);
     if (primary_side) primary_mask = mask;
     else shadow_mask = mask;
   endfunction
 
-  function automatic lsm_obs_t bit_mask(int unsigned obs_bit);
-    return lsm_obs_t'(1) << obs_bit;
-  endfunction
-
-  function automatic string side_name(bit primary_side);
-    return primary_side ? "primary" : "shadow";
-  endfunction
-
   // rst_ni falls in the second half of the running cycle or in the first
   // half of the next one, never on an edge or at a mid-cycle sample.
   task automatic begin_reset();
-    int unsigned offset;
-    if (chance(50)) begin
-      @(negedge clk);
-      offset = $urandom_range(CLK_HALF - DRIVE_DELAY - 1, 1) + DRIVE_DELAY;
-    end else begin
-      tick();
-      offset = $urandom_range(CLK_HALF - DRIVE_DELAY - 1, 1);
-    end
-    // never #0: the offset is at least 1
-    /* verilator lint_off ZERODLY */
-    #(offset);
-    /* verilator lint_on ZERODLY */
-    drive_reset(1'b0);
+    bit at_mid_cycle;
+    at_mid_cycle = chance(50);
+    if (at_mid_cycle) @(negedge clk);
+    else tick();
+    // clear of the input feed, which sends DRIVE_DELAY after mid-cycle
+    u_harness.wait_reset_point(at_mid_cycle, u_harness.DRIVE_DELAY);
+    u_harness.drive_reset(1'b0);
     in_reset = 1'b1;
   endtask
 
   // Released just after an edge, as the integrator's reset synchronizer does.
   task automatic end_reset();
-    @(posedge clk);
-    #(DRIVE_DELAY);
-    drive_reset(1'b1);
+    u_harness.wait_drive_point();
+    u_harness.drive_reset(1'b1);
     in_reset = 1'b0;
     cycle_now = 0;
     primary_mask = '0;
@@ -586,18 +491,7 @@ module tb_glint_lockstep_system
   int unsigned forced_lane;
 
   task automatic force_lane(int unsigned group, int unsigned lane);
-    case (LSM_NUM_LANES * group + lane)
-      0: force u_dut.u_compare.flag_fail_safe_a = 1'b0;
-      1: force u_dut.u_compare.flag_fail_safe_b = 1'b0;
-      2: force u_dut.u_compare.flag_code_bus_a = 1'b0;
-      3: force u_dut.u_compare.flag_code_bus_b = 1'b0;
-      4: force u_dut.u_compare.flag_in_credit_a = 1'b0;
-      5: force u_dut.u_compare.flag_in_credit_b = 1'b0;
-      6: force u_dut.u_compare.flag_out_channel_a = 1'b0;
-      default: force u_dut.u_compare.flag_out_channel_b = 1'b0;
-    endcase
-    if (lane == LSM_LANE_A) u_monitor.quiet_a[group] = 1'b1;
-    else u_monitor.quiet_b[group] = 1'b1;
+    u_harness.force_lane(group, lane);
     lane_forced  = 1'b1;
     forced_group = group;
     forced_lane  = lane;
@@ -605,18 +499,7 @@ module tb_glint_lockstep_system
 
   task automatic release_lane();
     if (!lane_forced) return;
-    case (LSM_NUM_LANES * forced_group + forced_lane)
-      0: release u_dut.u_compare.flag_fail_safe_a;
-      1: release u_dut.u_compare.flag_fail_safe_b;
-      2: release u_dut.u_compare.flag_code_bus_a;
-      3: release u_dut.u_compare.flag_code_bus_b;
-      4: release u_dut.u_compare.flag_in_credit_a;
-      5: release u_dut.u_compare.flag_in_credit_b;
-      6: release u_dut.u_compare.flag_out_channel_a;
-      default: release u_dut.u_compare.flag_out_channel_b;
-    endcase
-    u_monitor.quiet_a = '0;
-    u_monitor.quiet_b = '0;
+    u_harness.release_lane(forced_group, forced_lane);
     lane_forced = 1'b0;
   endtask
 
@@ -657,14 +540,14 @@ module tb_glint_lockstep_system
   task automatic expect_power_on_pass(string what);
     run_until(POWER_ON_DONE_CYCLE + 1);
     checks.check_count++;
-    if (u_monitor.pass_rise_count == 0 || u_monitor.pass_rise_cycle != POWER_ON_DONE_CYCLE ||
-        u_monitor.trip_seen) begin
+    if (u_harness.u_monitor.pass_rise_count == 0 || u_harness.u_monitor.pass_rise_cycle != POWER_ON_DONE_CYCLE ||
+        u_harness.u_monitor.trip_seen) begin
       checks.report_error($sformatf(
                           "%s: power-on self-test: pass rose in cycle %0d (%0d times), trip %0d",
                           what,
-                          u_monitor.pass_rise_cycle,
-                          u_monitor.pass_rise_count,
-                          u_monitor.trip_seen
+                          u_harness.u_monitor.pass_rise_cycle,
+                          u_harness.u_monitor.pass_rise_count,
+                          u_harness.u_monitor.trip_seen
                           ));
     end
   endtask
@@ -718,114 +601,31 @@ module tb_glint_lockstep_system
     return WAIT_ANY;
   endfunction
 
-  // Table "Latency per group".
-  function automatic void latency_table(bit primary_side, int unsigned obs_bit,
-                                        int unsigned flip_cycle, output int unsigned trip_at,
-                                        output lsm_cause_t trip_cause);
-    if (primary_side && obs_bit == LSM_FAIL_SAFE_BIT) begin
-      trip_at = flip_cycle;
-      trip_cause = LSM_CAUSE_PRI_FS;
-    end else begin
-      trip_at = flip_cycle + (primary_side ? DELAY_CYCLES : 0);
-      trip_cause = lsm_mismatch_cause(lsm_group_of_bit(obs_bit));
-    end
-  endfunction
-
-  int unsigned group_latency_max[LSM_NUM_GROUPS];
-  int unsigned group_latency_count[LSM_NUM_GROUPS];
-  int unsigned solver_latency_max;
-  int unsigned solver_latency_count;
-
   // The trip cycle, fail_safe_o from the next and the cause; then nothing
   // leaves. Returns after the isolation check.
   task automatic expect_trip(string what, int unsigned trip_at, lsm_cause_t trip_cause);
     int unsigned released_at_trip;
     run_until(trip_at + 1);
-    released_at_trip = u_monitor.segment_releases;
+    released_at_trip = u_harness.u_monitor.segment_releases;
     tick(AFTER_TRIP_CYCLES);
+    u_harness.check_trip(what, trip_at, trip_cause);
     checks.check_count++;
-    if (!u_monitor.trip_seen || u_monitor.trip_cycle != trip_at) begin
-      checks.report_error($sformatf(
-                          "%s: trip in cycle %0d (seen %0d), expected %0d",
-                          what,
-                          u_monitor.trip_cycle,
-                          u_monitor.trip_seen,
-                          trip_at
-                          ));
-    end
-    checks.check_count++;
-    if (!u_monitor.fail_safe_seen || u_monitor.fail_safe_cycle != trip_at + 1) begin
-      checks.report_error($sformatf(
-                          "%s: fail_safe_o from cycle %0d (seen %0d), expected %0d",
-                          what,
-                          u_monitor.fail_safe_cycle,
-                          u_monitor.fail_safe_seen,
-                          trip_at + 1
-                          ));
-    end
-    checks.check_count++;
-    if (u_monitor.cause_seen !== trip_cause) begin
-      checks.report_mismatch({what, ": cause_o"}, lsm_cause_name(u_monitor.cause_seen),
-                             lsm_cause_name(trip_cause));
-    end
-    checks.check_count++;
-    if (u_monitor.segment_releases != released_at_trip) begin
+    if (u_harness.u_monitor.segment_releases != released_at_trip) begin
       checks.report_error($sformatf(
                           "%s: %0d flits left after the trip cycle",
                           what,
-                          u_monitor.segment_releases - released_at_trip
+                          u_harness.u_monitor.segment_releases - released_at_trip
                           ));
     end
   endtask
 
-  function automatic void measure_group_latency(string what, int unsigned group);
-    int unsigned latency;
-    checks.check_count++;
-    if (!u_monitor.mismatch_seen[group] || !u_monitor.fail_safe_seen) begin
-      checks.report_error($sformatf("%s: no %s mismatch seen", what, lsm_group_name(group)));
-      return;
-    end
-    latency = u_monitor.fail_safe_cycle - u_monitor.mismatch_cycle[group];
-    if (latency > group_latency_max[group]) group_latency_max[group] = latency;
-    group_latency_count[group]++;
-    if (latency > MISMATCH_TARGET || latency != MISMATCH_DESIGN_POINT) begin
-      checks.report_error(
-          $sformatf(
-          "%s: mismatch to fail_safe_o %0d clocks, target %0d", what, latency, MISMATCH_TARGET));
-    end
-  endfunction
-
-  function automatic void measure_solver_latency(string what, int unsigned solver_fail_safe_at);
-    int unsigned latency;
-    latency = u_monitor.fail_safe_cycle - solver_fail_safe_at;
-    checks.check_count++;
-    if (!u_monitor.fail_safe_seen || latency > MISMATCH_TARGET ||
-        latency != MISMATCH_DESIGN_POINT) begin
-      checks.report_error($sformatf(
-                          "%s: solver fail-safe in cycle %0d to fail_safe_o %0d clocks, target %0d",
-                          what,
-                          solver_fail_safe_at,
-                          latency,
-                          MISMATCH_TARGET
-                          ));
-    end
-    if (latency > solver_latency_max) solver_latency_max = latency;
-    solver_latency_count++;
-  endfunction
-
   function automatic void print_latencies(string test);
-    for (int unsigned group = 0; group < LSM_NUM_GROUPS; group++) begin
-      if (group_latency_count[group] != 0) begin
-        $display(
-            "%s: %s group: mismatch to fail_safe_o at most %0d clocks over %0d trips (target %0d)",
-            test, lsm_group_name(group), group_latency_max[group], group_latency_count[group],
-            MISMATCH_TARGET);
-      end
-    end
-    if (solver_latency_count != 0) begin
+    u_harness.print_group_latencies(test);
+    if (u_harness.solver_latency_count != 0) begin
       $display(
           "%s: solver fail_safe_o to the pair's at most %0d clocks over %0d trips (target %0d)",
-          test, solver_latency_max, solver_latency_count, MISMATCH_TARGET);
+          test, u_harness.solver_latency_max, u_harness.solver_latency_count,
+          u_harness.MISMATCH_TARGET);
     end
   endfunction
 
@@ -922,7 +722,7 @@ module tb_glint_lockstep_system
       checks.report_error($sformatf(
                           "%s: %s solver's fail_safe_o from cycle %0d (seen %0d), expected %0d",
                           what,
-                          side_name(
+                          u_harness.side_name(
                               primary_side
                           ),
                           at,
@@ -940,16 +740,16 @@ module tb_glint_lockstep_system
     glint_program prog;
     int unsigned  flits_goal;
     int unsigned  phase;
-    set_cycle_limit(200000);
+    u_harness.set_cycle_limit(200000);
     prog = route_scan();
     start_program(prog);
     expect_power_on_pass("clean_route_scan");
     flits_goal = FLITS_PER_SCAN * CLEAN_SCANS;
     phase = 0;
-    while (u_monitor.segment_releases < flits_goal) begin
+    while (u_harness.u_monitor.segment_releases < flits_goal) begin
       // phases of short and long sender gaps, and of credits held back
-      if (u_monitor.segment_releases / 100 != phase) begin
-        phase = u_monitor.segment_releases / 100;
+      if (u_harness.u_monitor.segment_releases / 100 != phase) begin
+        phase = u_harness.u_monitor.segment_releases / 100;
         if (phase % 2 == 1) u_sender.set_gaps(4, 20);
         else u_sender.set_gaps(0, 3);
         if (phase % 3 == 1) u_receiver.withhold_random(40, 30);
@@ -964,8 +764,8 @@ module tb_glint_lockstep_system
     end
     drain("clean_route_scan");
     $display("clean_route_scan: %0d scans, %0d flits in, %0d flits released, %0d predicted",
-             u_monitor.segment_releases / FLITS_PER_SCAN, u_sender.sent_count,
-             u_monitor.segment_releases, model_pushes);
+             u_harness.u_monitor.segment_releases / FLITS_PER_SCAN, u_sender.sent_count,
+             u_harness.u_monitor.segment_releases, model_pushes);
     $display("clean_route_scan: %0d cycles of credits withheld by the receiver",
              u_receiver.withheld_cycles);
   endtask
@@ -974,7 +774,7 @@ module tb_glint_lockstep_system
     glint_program prog;
     int unsigned  bursts;
     int unsigned  consecutive_max;
-    set_cycle_limit(20000);
+    u_harness.set_cycle_limit(20000);
     prog = burst_program();
     start_program(prog);
     feed_enable = 1'b0;
@@ -1029,7 +829,7 @@ module tb_glint_lockstep_system
 
   task automatic test_corrupt_each_bit();
     glint_program prog;
-    set_cycle_limit(120000);
+    u_harness.set_cycle_limit(120000);
     prog = route_scan();
     // every bit on both sides, twice, at different points of the scan
     for (int unsigned round = 0; round < 2 * 2; round++) begin
@@ -1040,26 +840,25 @@ module tb_glint_lockstep_system
         int unsigned flip_cycle;
         lsm_cause_t trip_cause;
         string what;
-        what = $sformatf("%s %s", side_name(primary_side), lsm_bit_name(obs_bit));
+        what = $sformatf("%s %s", u_harness.side_name(primary_side), lsm_bit_name(obs_bit));
         start_program(prog);
         if (obs_bit >= LSM_CODE_LSB) begin
           // a store byte differing while that side does not fetch is masked:
           // the primary's cycle 0, the shadow's own cycle 0
           run_until(primary_side ? 0 : DELAY_CYCLES);
-          corrupt_now(primary_side, bit_mask(obs_bit));
+          corrupt_now(primary_side, u_harness.bit_mask(obs_bit));
         end
         run_until($urandom_range(150, 20));
         checks.check_count++;
-        if (u_monitor.trip_seen) begin
+        if (u_harness.u_monitor.trip_seen) begin
           checks.report_error($sformatf("%s: tripped before the corruption", what));
         end
         wait_condition(corruption_condition(primary_side, obs_bit), what);
-        corrupt_now(primary_side, bit_mask(obs_bit));
+        corrupt_now(primary_side, u_harness.bit_mask(obs_bit));
         flip_cycle = cycle_now;
-        latency_table(primary_side, obs_bit, flip_cycle, trip_at, trip_cause);
+        u_harness.latency_table(primary_side, obs_bit, flip_cycle, trip_at, trip_cause);
         expect_trip(what, trip_at, trip_cause);
-        if (trip_cause == LSM_CAUSE_PRI_FS) measure_solver_latency(what, flip_cycle);
-        else measure_group_latency(what, lsm_group_of_bit(obs_bit));
+        u_harness.measure_trip_latency(what, trip_cause, obs_bit, flip_cycle);
       end
     end
     print_latencies("corrupt_each_bit");
@@ -1070,7 +869,7 @@ module tb_glint_lockstep_system
     glint_program prog;
     bit [7:0] altered[256];
     string test;
-    set_cycle_limit(20000);
+    u_harness.set_cycle_limit(20000);
     test = primary_copy ? "primary_only_trip" : "shadow_only_trip";
     prog = route_scan();
     for (int unsigned round = 0; round < 4; round++) begin
@@ -1109,11 +908,12 @@ module tb_glint_lockstep_system
                   trip_cause);
       expect_solver_fail_safe(test, primary_copy,
                               fetch_cycle + 2 + (primary_copy ? 0 : DELAY_CYCLES));
-      if (primary_copy && DELAY_CYCLES >= 2) measure_solver_latency(test, fetch_cycle + 2);
+      if (primary_copy && DELAY_CYCLES >= 2)
+        u_harness.measure_solver_latency(test, fetch_cycle + 2);
       $display(
           "%s: A5h at %02h fetched in cycle %0d: trip in cycle %0d with %s, fail_safe_o from %0d",
-          test, addr, fetch_cycle, u_monitor.trip_cycle, lsm_cause_name(u_monitor.cause_seen),
-          u_monitor.fail_safe_cycle);
+          test, addr, fetch_cycle, u_harness.u_monitor.trip_cycle, lsm_cause_name(
+          u_harness.u_monitor.cause_seen), u_harness.u_monitor.fail_safe_cycle);
     end
     print_latencies(test);
   endtask
@@ -1121,7 +921,7 @@ module tb_glint_lockstep_system
   task automatic test_common_input_fault();
     glint_program prog;
     int unsigned  fault_cycle;
-    set_cycle_limit(20000);
+    u_harness.set_cycle_limit(20000);
     for (int unsigned round = 0; round < 2; round++) begin
       // A flit without a credit: the buffer is full and nothing is popped.
       prog = push_loop_program();
@@ -1141,7 +941,7 @@ module tb_glint_lockstep_system
       run_until(fault_cycle + DELAY_CYCLES + 2);
       expect_solver_fail_safe("input overflow", 1'b1, fault_cycle + 1);
       expect_solver_fail_safe("input overflow", 1'b0, fault_cycle + DELAY_CYCLES + 1);
-      measure_solver_latency("input overflow", fault_cycle + 1);
+      u_harness.measure_solver_latency("input overflow", fault_cycle + 1);
 
       // An excess credit: the program idles on its pop, every credit in hand.
       prog = echo_program();
@@ -1159,7 +959,7 @@ module tb_glint_lockstep_system
       run_until(fault_cycle + DELAY_CYCLES + 2);
       expect_solver_fail_safe("credit overflow", 1'b1, fault_cycle + 1);
       expect_solver_fail_safe("credit overflow", 1'b0, fault_cycle + DELAY_CYCLES + 1);
-      measure_solver_latency("credit overflow", fault_cycle + 1);
+      u_harness.measure_solver_latency("credit overflow", fault_cycle + 1);
     end
     print_latencies("common_input_fault");
   endtask
@@ -1170,7 +970,7 @@ module tb_glint_lockstep_system
     int unsigned taken;
     int unsigned ignored;
     bit passed;
-    set_cycle_limit(40000);
+    u_harness.set_cycle_limit(40000);
     prog = route_scan();
     start_program(prog);
     u_receiver.set_delays(1, 10);
@@ -1210,21 +1010,21 @@ module tb_glint_lockstep_system
     run_until(idle_from + 1);
     drain("selftest_on_request");
     checks.check_count++;
-    if (u_monitor.pass_rise_count != taken + 1) begin
+    if (u_harness.u_monitor.pass_rise_count != taken + 1) begin
       checks.report_error($sformatf(
                           "selftest_pass_o rose %0d times for %0d taken requests and the power-on test",
-                          u_monitor.pass_rise_count,
+                          u_harness.u_monitor.pass_rise_count,
                           taken
                           ));
     end
     $display(
         "selftest_on_request: %0d requests taken and passed, %0d ignored during a self-test, %0d flits released",
-        taken, ignored, u_monitor.segment_releases);
+        taken, ignored, u_harness.u_monitor.segment_releases);
   endtask
 
   task automatic test_selftest_stuck_lane();
     glint_program prog;
-    set_cycle_limit(40000);
+    u_harness.set_cycle_limit(40000);
     prog = route_scan();
     for (int unsigned lane_index = 0; lane_index < STEP_COUNT; lane_index++) begin
       int unsigned group;
@@ -1267,7 +1067,7 @@ module tb_glint_lockstep_system
   task automatic test_selftest_real_mismatch();
     glint_program prog;
     int unsigned  sender_errors_before;
-    set_cycle_limit(60000);
+    u_harness.set_cycle_limit(60000);
     prog = route_scan();
     for (int unsigned step_index = 0; step_index < STEP_COUNT; step_index++) begin
       int unsigned group;
@@ -1282,34 +1082,8 @@ module tb_glint_lockstep_system
           lsm_cause_t trip_cause;
           bit phantom_credit;
           string what;
-          // variant 0: the injected bit; 1: another bit of the group; 2:
-          // another group
-          if (variant == 0) begin
-            obs_bit = lsm_injected_bit(group);
-          end else if (variant == 1) begin
-            if (group == LSM_GROUP_CODE_BUS) begin
-              obs_bit = $urandom_range(LSM_OBS_W - 1, LSM_ADDRESS_LSB + 1);
-            end else if (group == LSM_GROUP_OUT_CHANNEL) begin
-              obs_bit = $urandom_range(LSM_IN_CREDIT_BIT - 1, LSM_OUT_DATA_LSB);
-            end else begin
-              continue;  // a one-bit group has no other bit
-            end
-          end else begin
-            do obs_bit = $urandom_range(LSM_OBS_W - 1, 0);
-                while (lsm_group_of_bit(obs_bit) == group);
-          end
-          what = $sformatf(
-              "step %s, %s %s",
-              lsm_state_name(
-                  lsm_step_of(group, step_index % 2)
-              ),
-              side_name(
-                  side[0]
-              ),
-              lsm_bit_name(
-                  obs_bit
-              )
-          );
+          if (!u_harness.step_case_bit(group, variant, obs_bit)) continue;
+          what = u_harness.step_case_name(step_index, side[0], obs_bit);
           start_program(prog);
           expect_power_on_pass(what);
           // A primary credit flipped from 0 to 1 reaches the sender too
@@ -1323,18 +1097,17 @@ module tb_glint_lockstep_system
             wait_input_idle(what);
             u_sender.report_errors(1'b0);
           end
-          taken_at = cycle_now + $urandom_range(30, DELAY_CYCLES + 5);
+          taken_at   = cycle_now + $urandom_range(30, DELAY_CYCLES + 5);
           step_cycle = taken_at + 1 + step_index;
-          flip_cycle = (side[0] && obs_bit != LSM_FAIL_SAFE_BIT) ? step_cycle - DELAY_CYCLES :
-              step_cycle;
+          flip_cycle = u_harness.step_flip_cycle(side[0], obs_bit, step_cycle);
           while (cycle_now < taken_at || cycle_now < flip_cycle) begin
             if (cycle_now == taken_at) selftest_req = 1'b1;
-            if (cycle_now == flip_cycle) corrupt_now(side[0], bit_mask(obs_bit));
+            if (cycle_now == flip_cycle) corrupt_now(side[0], u_harness.bit_mask(obs_bit));
             tick();
           end
           if (cycle_now == taken_at) selftest_req = 1'b1;
-          if (cycle_now == flip_cycle) corrupt_now(side[0], bit_mask(obs_bit));
-          latency_table(side[0], obs_bit, flip_cycle, trip_at, trip_cause);
+          if (cycle_now == flip_cycle) corrupt_now(side[0], u_harness.bit_mask(obs_bit));
+          u_harness.latency_table(side[0], obs_bit, flip_cycle, trip_at, trip_cause);
           expect_trip(what, trip_at, trip_cause);
           checks.check_count++;
           if (selftest_done !== 1'b1 || selftest_pass !== 1'b0) begin
@@ -1359,7 +1132,7 @@ module tb_glint_lockstep_system
   task automatic test_reset_in_operation();
     glint_program prog;
     int unsigned  kinds_seen[4];
-    set_cycle_limit(60000);
+    u_harness.set_cycle_limit(60000);
     prog = route_scan();
     foreach (kinds_seen[kind]) kinds_seen[kind] = 0;
     for (int unsigned round = 0; round < 24; round++) begin
@@ -1392,7 +1165,7 @@ module tb_glint_lockstep_system
           // in fail-safe after a corruption; not of the primary's credit,
           // which reaches the sender too
           obs_bit = $urandom_range(LSM_PSEN_N_BIT, 0);
-          corrupt_now(obs_bit != LSM_IN_CREDIT_BIT && chance(50), bit_mask(obs_bit));
+          corrupt_now(obs_bit != LSM_IN_CREDIT_BIT && chance(50), u_harness.bit_mask(obs_bit));
           tick(DELAY_CYCLES + $urandom_range(20, 2));
           if (fail_safe === 1'b1) kinds_seen[kind]++;
         end
@@ -1443,8 +1216,7 @@ module tb_glint_lockstep_system
   initial begin
     string test_name;
     int unsigned seed;
-    checks = new("tb_glint_lockstep_system", MAX_ERRORS, DEFAULT_CYCLE_LIMIT);
-    u_monitor.checks = checks;
+    u_harness.start_bench("tb_glint_lockstep_system", "clean_route_scan", checks, seed, test_name);
     ref_model = new();
     in_reset = 1'b1;
     cycle_now = 0;
@@ -1459,15 +1231,6 @@ module tb_glint_lockstep_system
     lane_forced = 1'b0;
     forced_group = 0;
     forced_lane = 0;
-    solver_latency_max = 0;
-    solver_latency_count = 0;
-    foreach (group_latency_max[group]) begin
-      group_latency_max[group]   = 0;
-      group_latency_count[group] = 0;
-    end
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "clean_route_scan";
-    void'($urandom(seed));
     u_sender.set_seed(seed);
     u_receiver.set_seed(seed);
     u_primary_store.set_seed(2 * seed);
@@ -1477,9 +1240,9 @@ module tb_glint_lockstep_system
         test_name, seed, DELAY_CYCLES, IN_CREDITS, OUT_CREDITS, WDOG_CYCLES);
     // rst_ni starts high and falls before the first edge, so that the first
     // reset is a real asserting edge whatever the flops' random start.
-    drive_reset(1'b1);
+    u_harness.drive_reset(1'b1);
     #(FIRST_RESET_AT);
-    drive_reset(1'b0);
+    u_harness.drive_reset(1'b0);
     case (test_name)
       "clean_route_scan": test_clean_route_scan();
       "release_burst": test_release_burst();
@@ -1499,12 +1262,7 @@ module tb_glint_lockstep_system
     if (u_primary_store.errors() != 0 || u_shadow_store.errors() != 0) begin
       checks.report_error("a code store flagged a fetch outside the store");
     end
-    $display(
-        "tb_glint_lockstep_system: %0d checks over %0d cycles; %0d flits released, latency %0d..%0d clocks (target %0d), longest back-to-back run %0d",
-        checks.check_count, u_monitor.cycles_checked, u_monitor.release_count,
-        u_monitor.release_count != 0 ? u_monitor.latency_min : 0, u_monitor.latency_max,
-        RELEASE_LATENCY, u_monitor.release_run_max);
-    checks.finish_test();
+    u_harness.finish_bench(RELEASE_LATENCY);
   end
 
 endmodule

@@ -10,17 +10,10 @@ module tb_glint_lockstep
     parameter int unsigned DELAY_CYCLES = 2
 );
 
-  localparam int unsigned CLK_HALF = 5;
-  localparam int unsigned DRIVE_DELAY = 1;
   // Explicit checks sample this long after the drive, before mid-cycle.
   localparam int unsigned SETTLE = 1;
   localparam int unsigned FIRST_RESET_AT = 1;
-  localparam int unsigned MAX_ERRORS = 20;
-  // Default cycle watchdog; each test sets its own limit first.
-  localparam int unsigned DEFAULT_CYCLE_LIMIT = 2000;
   localparam int unsigned RELEASE_LATENCY = DELAY_CYCLES + 1;
-  localparam int unsigned MISMATCH_TARGET = 2;
-  localparam int unsigned MISMATCH_DESIGN_POINT = 1;
   // The power-on self-test runs in cycles 0 to 7; done and pass rise in 8.
   localparam int unsigned POWER_ON_DONE_CYCLE = 8;
   localparam int unsigned STEP_COUNT = LSM_SELFTEST_STEPS;
@@ -32,15 +25,11 @@ module tb_glint_lockstep
   localparam int unsigned AFTER_TRIP_CYCLES = 5;
 
   // ---------------------------------------------------------------------------
-  // Clock, DUT and monitor
+  // The comparator in its harness
   // ---------------------------------------------------------------------------
 
   logic clk;
-  // The DUT's flops reset asynchronously on rst_n and the concurrent checks
-  // disable on it on the clock, so the net is used both ways.
-  /* verilator lint_off SYNCASYNCNET */
   logic rst_n;
-  /* verilator lint_on SYNCASYNCNET */
   logic in_valid;
   lsm_data_t in_data;
   logic in_credit;
@@ -64,16 +53,11 @@ module tb_glint_lockstep
   lsm_obs_t primary_drive;
   lsm_obs_t shadow_drive;
 
-  initial begin
-    clk = 1'b0;
-    forever #(CLK_HALF) clk = ~clk;
-  end
-
-  glint_lockstep #(
+  glint_lockstep_harness #(
       .DELAY_CYCLES(DELAY_CYCLES)
-  ) u_dut (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
+  ) u_harness (
+      .clk_o               (clk),
+      .rst_no              (rst_n),
       .in_valid_i          (in_valid),
       .in_data_i           (in_data),
       .in_credit_o         (in_credit),
@@ -89,77 +73,15 @@ module tb_glint_lockstep
       .primary_in_valid_o  (primary_in_valid),
       .primary_in_data_o   (primary_in_data),
       .primary_out_credit_o(primary_out_credit),
-      .primary_in_credit_i (primary_drive[LSM_IN_CREDIT_BIT]),
-      .primary_out_valid_i (primary_drive[LSM_OUT_VALID_BIT]),
-      .primary_out_data_i  (primary_drive[LSM_OUT_DATA_LSB+:LSM_DATA_W]),
-      .primary_fail_safe_i (primary_drive[LSM_FAIL_SAFE_BIT]),
-      .primary_address_i   (primary_drive[LSM_ADDRESS_LSB+:LSM_ADDRESS_W]),
-      .primary_psen_n_i    (primary_drive[LSM_PSEN_N_BIT]),
-      .primary_code_i      (primary_drive[LSM_CODE_LSB+:LSM_DATA_W]),
+      .primary_bundle_i    (primary_drive),
       .shadow_rst_no       (shadow_rst_n),
       .shadow_in_valid_o   (shadow_in_valid),
       .shadow_in_data_o    (shadow_in_data),
       .shadow_out_credit_o (shadow_out_credit),
-      .shadow_in_credit_i  (shadow_drive[LSM_IN_CREDIT_BIT]),
-      .shadow_out_valid_i  (shadow_drive[LSM_OUT_VALID_BIT]),
-      .shadow_out_data_i   (shadow_drive[LSM_OUT_DATA_LSB+:LSM_DATA_W]),
-      .shadow_fail_safe_i  (shadow_drive[LSM_FAIL_SAFE_BIT]),
-      .shadow_address_i    (shadow_drive[LSM_ADDRESS_LSB+:LSM_ADDRESS_W]),
-      .shadow_psen_n_i     (shadow_drive[LSM_PSEN_N_BIT]),
-      .shadow_code_i       (shadow_drive[LSM_CODE_LSB+:LSM_DATA_W])
+      .shadow_bundle_i     (shadow_drive)
   );
 
-  glint_lockstep_monitor #(
-      .DELAY_CYCLES(DELAY_CYCLES)
-  ) u_monitor (
-      .clk_i               (clk),
-      .rst_ni              (rst_n),
-      .in_valid_i          (in_valid),
-      .in_data_i           (in_data),
-      .in_credit_i         (in_credit),
-      .out_valid_i         (out_valid),
-      .out_data_i          (out_data),
-      .out_credit_i        (out_credit),
-      .fail_safe_i         (fail_safe),
-      .cause_i             (cause),
-      .selftest_req_i      (selftest_req),
-      .selftest_done_i     (selftest_done),
-      .selftest_pass_i     (selftest_pass),
-      .primary_rst_ni      (primary_rst_n),
-      .primary_in_valid_i  (primary_in_valid),
-      .primary_in_data_i   (primary_in_data),
-      .primary_out_credit_i(primary_out_credit),
-      .primary_in_credit_i (primary_drive[LSM_IN_CREDIT_BIT]),
-      .primary_out_valid_i (primary_drive[LSM_OUT_VALID_BIT]),
-      .primary_out_data_i  (primary_drive[LSM_OUT_DATA_LSB+:LSM_DATA_W]),
-      .primary_fail_safe_i (primary_drive[LSM_FAIL_SAFE_BIT]),
-      .primary_address_i   (primary_drive[LSM_ADDRESS_LSB+:LSM_ADDRESS_W]),
-      .primary_psen_n_i    (primary_drive[LSM_PSEN_N_BIT]),
-      .primary_code_i      (primary_drive[LSM_CODE_LSB+:LSM_DATA_W]),
-      .shadow_rst_ni       (shadow_rst_n),
-      .shadow_in_valid_i   (shadow_in_valid),
-      .shadow_in_data_i    (shadow_in_data),
-      .shadow_out_credit_i (shadow_out_credit),
-      .shadow_in_credit_i  (shadow_drive[LSM_IN_CREDIT_BIT]),
-      .shadow_out_valid_i  (shadow_drive[LSM_OUT_VALID_BIT]),
-      .shadow_out_data_i   (shadow_drive[LSM_OUT_DATA_LSB+:LSM_DATA_W]),
-      .shadow_fail_safe_i  (shadow_drive[LSM_FAIL_SAFE_BIT]),
-      .shadow_address_i    (shadow_drive[LSM_ADDRESS_LSB+:LSM_ADDRESS_W]),
-      .shadow_psen_n_i     (shadow_drive[LSM_PSEN_N_BIT]),
-      .shadow_code_i       (shadow_drive[LSM_CODE_LSB+:LSM_DATA_W]),
-      .primary_obs_i       (u_dut.primary_obs),
-      .shadow_obs_i        (u_dut.shadow_obs),
-      .primary_delayed_i   (u_dut.primary_delayed),
-      .inject_a_i          (u_dut.inject_a),
-      .inject_b_i          (u_dut.inject_b),
-      .flag_a_i            (u_dut.flag_a),
-      .flag_b_i            (u_dut.flag_b),
-      .trip_i              (u_dut.trip),
-      .mismatch_i          (u_dut.u_control.mismatch),
-      .selftest_fail_i     (u_dut.u_control.selftest_fail),
-      .state_i             (u_dut.u_selftest.state_q)
-  );
-
+  // The harness's checker, from start_bench on.
   glint_bench_checker checks;
 
   // ---------------------------------------------------------------------------
@@ -190,11 +112,6 @@ module tb_glint_lockstep
   // Everything the system side drove, per cycle since the release.
   logic [LSM_STREAM_W-1:0] stream_log[int unsigned];
   int unsigned flips_applied;
-
-  function automatic void drive_reset(logic level);
-    rst_n = level;
-    if (checks != null) checks.reset_n = level;
-  endfunction
 
   function automatic void default_rates();
     flit_percent = 40;
@@ -324,17 +241,12 @@ module tb_glint_lockstep
     flips_applied++;
   endfunction
 
-  function automatic lsm_obs_t bit_mask(int unsigned obs_bit);
-    return lsm_obs_t'(1) << obs_bit;
-  endfunction
-
   task automatic settle();
     #(SETTLE);
   endtask
 
   task automatic next_cycle();
-    @(posedge clk);
-    #(DRIVE_DELAY);
+    u_harness.wait_drive_point();
     if (!in_reset) cycle_now++;
     drive_cycle();
   endtask
@@ -351,7 +263,7 @@ module tb_glint_lockstep
   // Asserts rst_ni now, asynchronously: the solvers' outputs take their
   // reset values at once.
   function automatic void assert_reset();
-    drive_reset(1'b0);
+    u_harness.drive_reset(1'b0);
     in_reset = 1'b1;
     drive_cycle();
   endfunction
@@ -360,27 +272,19 @@ module tb_glint_lockstep
   // mid-cycle sample: in the second half of the running cycle or in the
   // first half of the next one, after its drive.
   task automatic begin_reset();
-    int unsigned offset;
-    if (chance(50)) begin
-      @(negedge clk);
-      offset = $urandom_range(CLK_HALF - 1, 1);
-    end else begin
-      next_cycle();
-      offset = $urandom_range(CLK_HALF - DRIVE_DELAY - 1, 1);
-    end
-    // never #0: the offset is at least 1
-    /* verilator lint_off ZERODLY */
-    #(offset);
-    /* verilator lint_on ZERODLY */
+    bit at_mid_cycle;
+    at_mid_cycle = chance(50);
+    if (at_mid_cycle) @(negedge clk);
+    else next_cycle();
+    u_harness.wait_reset_point(at_mid_cycle, 0);
     assert_reset();
   endtask
 
   // Releases rst_ni just after the next edge, as the integrator's reset
   // synchronizer does: that cycle is cycle 0.
   task automatic end_reset();
-    @(posedge clk);
-    #(DRIVE_DELAY);
-    drive_reset(1'b1);
+    u_harness.wait_drive_point();
+    u_harness.drive_reset(1'b1);
     in_reset  = 1'b0;
     cycle_now = 0;
     clean_history.delete();
@@ -403,156 +307,16 @@ module tb_glint_lockstep
     apply_reset($urandom_range(3, 1));
   endtask
 
-  function automatic void set_cycle_limit(int unsigned cycles);
-    checks.max_cycles = checks.total_cycles + cycles;
-  endfunction
-
-  // A bench force on one lane's flag net: the lane goes blind.
-  task automatic force_lane(int unsigned group, int unsigned lane);
-    case (LSM_NUM_LANES * group + lane)
-      0: force u_dut.u_compare.flag_fail_safe_a = 1'b0;
-      1: force u_dut.u_compare.flag_fail_safe_b = 1'b0;
-      2: force u_dut.u_compare.flag_code_bus_a = 1'b0;
-      3: force u_dut.u_compare.flag_code_bus_b = 1'b0;
-      4: force u_dut.u_compare.flag_in_credit_a = 1'b0;
-      5: force u_dut.u_compare.flag_in_credit_b = 1'b0;
-      6: force u_dut.u_compare.flag_out_channel_a = 1'b0;
-      default: force u_dut.u_compare.flag_out_channel_b = 1'b0;
-    endcase
-    if (lane == LSM_LANE_A) u_monitor.quiet_a[group] = 1'b1;
-    else u_monitor.quiet_b[group] = 1'b1;
-  endtask
-
-  task automatic release_lane(int unsigned group, int unsigned lane);
-    case (LSM_NUM_LANES * group + lane)
-      0: release u_dut.u_compare.flag_fail_safe_a;
-      1: release u_dut.u_compare.flag_fail_safe_b;
-      2: release u_dut.u_compare.flag_code_bus_a;
-      3: release u_dut.u_compare.flag_code_bus_b;
-      4: release u_dut.u_compare.flag_in_credit_a;
-      5: release u_dut.u_compare.flag_in_credit_b;
-      6: release u_dut.u_compare.flag_out_channel_a;
-      default: release u_dut.u_compare.flag_out_channel_b;
-    endcase
-    if (lane == LSM_LANE_A) u_monitor.quiet_a[group] = 1'b0;
-    else u_monitor.quiet_b[group] = 1'b0;
-  endtask
-
   // ---------------------------------------------------------------------------
   // Expectations from the specification
   // ---------------------------------------------------------------------------
 
-  function automatic void expect_value(string name, logic [63:0] actual, logic [63:0] expected);
-    checks.check_count++;
-    if (actual !== expected) begin
-      checks.report_mismatch(name, $sformatf("%h", actual), $sformatf("%h", expected));
-    end
-  endfunction
-
-  function automatic void expect_cause(string name, lsm_cause_t actual, lsm_cause_t expected);
-    checks.check_count++;
-    if (actual !== expected) begin
-      checks.report_mismatch(name, lsm_cause_name(actual), lsm_cause_name(expected));
-    end
-  endfunction
-
-  // Table "Latency per group": a bit flipped in cycle c on one side.
-  function automatic void latency_table(bit primary_side, int unsigned obs_bit,
-                                        int unsigned flip_cycle, output int unsigned trip_at,
-                                        output lsm_cause_t trip_cause);
-    if (primary_side && obs_bit == LSM_FAIL_SAFE_BIT) begin
-      // the primary's own fail-safe is seen undelayed
-      trip_at = flip_cycle;
-      trip_cause = LSM_CAUSE_PRI_FS;
-    end else begin
-      trip_at = flip_cycle + (primary_side ? DELAY_CYCLES : 0);
-      trip_cause = lsm_mismatch_cause(lsm_group_of_bit(obs_bit));
-    end
-  endfunction
-
-  // Worst and best mismatch-to-fail_safe_o clocks seen per group.
-  int unsigned group_latency_max[LSM_NUM_GROUPS];
-  int unsigned group_latency_count[LSM_NUM_GROUPS];
-  int unsigned solver_fail_safe_latency_max;
-  int unsigned solver_fail_safe_count;
-
-  // Runs past the expected trip and checks the trip cycle (the DUT's trip
-  // net with fail_safe_o low), fail_safe_o from the next cycle and the cause.
+  // Runs past the expected trip and checks the trip cycle, fail_safe_o from
+  // the next cycle and the cause.
   task automatic expect_trip(string what, int unsigned trip_at, lsm_cause_t trip_cause);
     run_until(trip_at + 2);
-    checks.check_count++;
-    if (!u_monitor.trip_seen || u_monitor.trip_cycle != trip_at) begin
-      checks.report_error($sformatf(
-                          "%s: trip in cycle %0d (seen %0d), expected %0d",
-                          what,
-                          u_monitor.trip_cycle,
-                          u_monitor.trip_seen,
-                          trip_at
-                          ));
-    end
-    checks.check_count++;
-    if (!u_monitor.fail_safe_seen || u_monitor.fail_safe_cycle != trip_at + 1) begin
-      checks.report_error($sformatf(
-                          "%s: fail_safe_o from cycle %0d (seen %0d), expected %0d",
-                          what,
-                          u_monitor.fail_safe_cycle,
-                          u_monitor.fail_safe_seen,
-                          trip_at + 1
-                          ));
-    end
-    expect_cause({what, ": cause_o"}, u_monitor.cause_seen, trip_cause);
+    u_harness.check_trip(what, trip_at, trip_cause);
   endtask
-
-  // Mismatch to fail_safe_o for a group that tripped, from the DUT's nets.
-  function automatic void measure_group_latency(string what, int unsigned group);
-    int unsigned latency;
-    checks.check_count++;
-    if (!u_monitor.mismatch_seen[group] || !u_monitor.fail_safe_seen) begin
-      checks.report_error($sformatf(
-                          "%s: no mismatch of the %s group seen", what, lsm_group_name(group)));
-      return;
-    end
-    latency = u_monitor.fail_safe_cycle - u_monitor.mismatch_cycle[group];
-    if (latency > group_latency_max[group]) group_latency_max[group] = latency;
-    group_latency_count[group]++;
-    if (latency > MISMATCH_TARGET || latency != MISMATCH_DESIGN_POINT) begin
-      checks.report_error($sformatf(
-                          "%s: mismatch to fail_safe_o %0d clocks, target %0d, design point %0d",
-                          what,
-                          latency,
-                          MISMATCH_TARGET,
-                          MISMATCH_DESIGN_POINT
-                          ));
-    end
-  endfunction
-
-  function automatic void measure_solver_fail_safe(string what, int unsigned fail_safe_in_cycle);
-    int unsigned latency;
-    latency = u_monitor.fail_safe_cycle - fail_safe_in_cycle;
-    checks.check_count++;
-    if (!u_monitor.fail_safe_seen || latency > MISMATCH_TARGET ||
-        latency != MISMATCH_DESIGN_POINT) begin
-      checks.report_error($sformatf(
-                          "%s: solver fail-safe to fail_safe_o %0d clocks, target %0d",
-                          what,
-                          latency,
-                          MISMATCH_TARGET
-                          ));
-    end
-    if (latency > solver_fail_safe_latency_max) solver_fail_safe_latency_max = latency;
-    solver_fail_safe_count++;
-  endfunction
-
-  function automatic void print_group_latencies(string test);
-    for (int unsigned group = 0; group < LSM_NUM_GROUPS; group++) begin
-      if (group_latency_count[group] != 0) begin
-        $display(
-            "%s: %s group: mismatch to fail_safe_o at most %0d clocks over %0d trips (target %0d)",
-            test, lsm_group_name(group), group_latency_max[group], group_latency_count[group],
-            MISMATCH_TARGET);
-      end
-    end
-  endfunction
 
   // After a trip: no flit, no credit, fail_safe_o and the cause held.
   task automatic expect_isolated(string what, int unsigned cycles, lsm_cause_t trip_cause);
@@ -561,13 +325,13 @@ module tb_glint_lockstep
     held = out_data;
     repeat (cycles) begin
       settle();
-      expect_value({what, ": fail_safe_o"}, 64'(fail_safe), 64'(1'b1));
-      expect_cause({what, ": cause_o"}, cause, trip_cause);
-      expect_value({what, ": out_valid_o"}, 64'(out_valid), 64'(1'b0));
-      expect_value({what, ": in_credit_o"}, 64'(in_credit), 64'(1'b0));
-      expect_value({what, ": out_data_o held"}, 64'(out_data), 64'(held));
-      expect_value({what, ": selftest_done_o"}, 64'(selftest_done), 64'(1'b1));
-      expect_value({what, ": selftest_pass_o"}, 64'(selftest_pass), 64'(1'b0));
+      u_harness.expect_value({what, ": fail_safe_o"}, 64'(fail_safe), 64'(1'b1));
+      u_harness.expect_cause({what, ": cause_o"}, cause, trip_cause);
+      u_harness.expect_value({what, ": out_valid_o"}, 64'(out_valid), 64'(1'b0));
+      u_harness.expect_value({what, ": in_credit_o"}, 64'(in_credit), 64'(1'b0));
+      u_harness.expect_value({what, ": out_data_o held"}, 64'(out_data), 64'(held));
+      u_harness.expect_value({what, ": selftest_done_o"}, 64'(selftest_done), 64'(1'b1));
+      u_harness.expect_value({what, ": selftest_pass_o"}, 64'(selftest_pass), 64'(1'b0));
       next_cycle();
     end
   endtask
@@ -587,13 +351,9 @@ module tb_glint_lockstep
                                     output int unsigned flip_cycle);
     run_until(earliest);
     while (!compared_now(primary_side, obs_bit)) next_cycle();
-    flip_now(primary_side, bit_mask(obs_bit));
+    flip_now(primary_side, u_harness.bit_mask(obs_bit));
     flip_cycle = cycle_now;
   endtask
-
-  function automatic string side_name(bit primary_side);
-    return primary_side ? "primary" : "shadow";
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Tests
@@ -601,37 +361,40 @@ module tb_glint_lockstep
 
   // The reset column of the port tables, in reset and in cycle 0.
   function automatic void check_reset_outputs(string what, bit rst_low);
-    expect_value({what, ": in_credit_o"}, 64'(in_credit), 64'(1'b0));
-    expect_value({what, ": out_valid_o"}, 64'(out_valid), 64'(1'b0));
-    expect_value({what, ": out_data_o"}, 64'(out_data), 64'(8'h00));
-    expect_value({what, ": fail_safe_o"}, 64'(fail_safe), 64'(1'b0));
-    expect_cause({what, ": cause_o"}, cause, LSM_CAUSE_NONE);
-    expect_value({what, ": selftest_done_o"}, 64'(selftest_done), 64'(1'b0));
-    expect_value({what, ": selftest_pass_o"}, 64'(selftest_pass), 64'(1'b0));
-    expect_value({what, ": primary_rst_no"}, 64'(primary_rst_n), 64'(!rst_low));
-    expect_value({what, ": shadow_rst_no"}, 64'(shadow_rst_n), 64'(!rst_low && DELAY_CYCLES == 0));
-    expect_value({what, ": primary_in_valid_o"}, 64'(primary_in_valid), 64'(in_valid));
-    expect_value({what, ": primary_in_data_o"}, 64'(primary_in_data), 64'(in_data));
-    expect_value({what, ": primary_out_credit_o"}, 64'(primary_out_credit), 64'(out_credit));
+    u_harness.expect_value({what, ": in_credit_o"}, 64'(in_credit), 64'(1'b0));
+    u_harness.expect_value({what, ": out_valid_o"}, 64'(out_valid), 64'(1'b0));
+    u_harness.expect_value({what, ": out_data_o"}, 64'(out_data), 64'(8'h00));
+    u_harness.expect_value({what, ": fail_safe_o"}, 64'(fail_safe), 64'(1'b0));
+    u_harness.expect_cause({what, ": cause_o"}, cause, LSM_CAUSE_NONE);
+    u_harness.expect_value({what, ": selftest_done_o"}, 64'(selftest_done), 64'(1'b0));
+    u_harness.expect_value({what, ": selftest_pass_o"}, 64'(selftest_pass), 64'(1'b0));
+    u_harness.expect_value({what, ": primary_rst_no"}, 64'(primary_rst_n), 64'(!rst_low));
+    u_harness.expect_value({what, ": shadow_rst_no"}, 64'(shadow_rst_n),
+                           64'(!rst_low && DELAY_CYCLES == 0));
+    u_harness.expect_value({what, ": primary_in_valid_o"}, 64'(primary_in_valid), 64'(in_valid));
+    u_harness.expect_value({what, ": primary_in_data_o"}, 64'(primary_in_data), 64'(in_data));
+    u_harness.expect_value({what, ": primary_out_credit_o"}, 64'(primary_out_credit),
+                           64'(out_credit));
     if (DELAY_CYCLES == 0) begin
-      expect_value({what, ": shadow_in_valid_o"}, 64'(shadow_in_valid), 64'(in_valid));
-      expect_value({what, ": shadow_in_data_o"}, 64'(shadow_in_data), 64'(in_data));
-      expect_value({what, ": shadow_out_credit_o"}, 64'(shadow_out_credit), 64'(out_credit));
+      u_harness.expect_value({what, ": shadow_in_valid_o"}, 64'(shadow_in_valid), 64'(in_valid));
+      u_harness.expect_value({what, ": shadow_in_data_o"}, 64'(shadow_in_data), 64'(in_data));
+      u_harness.expect_value({what, ": shadow_out_credit_o"}, 64'(shadow_out_credit),
+                             64'(out_credit));
     end else begin
-      expect_value({what, ": shadow_in_valid_o"}, 64'(shadow_in_valid), 64'(1'b0));
-      expect_value({what, ": shadow_in_data_o"}, 64'(shadow_in_data), 64'(8'h00));
-      expect_value({what, ": shadow_out_credit_o"}, 64'(shadow_out_credit), 64'(1'b0));
+      u_harness.expect_value({what, ": shadow_in_valid_o"}, 64'(shadow_in_valid), 64'(1'b0));
+      u_harness.expect_value({what, ": shadow_in_data_o"}, 64'(shadow_in_data), 64'(8'h00));
+      u_harness.expect_value({what, ": shadow_out_credit_o"}, 64'(shadow_out_credit), 64'(1'b0));
     end
   endfunction
 
   task automatic test_reset_values();
-    set_cycle_limit(3000);
+    u_harness.set_cycle_limit(3000);
     for (int unsigned round = 0; round < 6; round++) begin
       // Reset from a running comparator, every other time a tripped one: the
       // outputs clear at the fall of rst_ni, without a clock edge.
       if (round % 2 == 1) begin
         run_until(SETTLED_CYCLE);
-        flip_now(1'b0, bit_mask($urandom_range(LSM_PSEN_N_BIT, 0)));
+        flip_now(1'b0, u_harness.bit_mask($urandom_range(LSM_PSEN_N_BIT, 0)));
       end
       run_cycles($urandom_range(20, 3));
       begin_reset();
@@ -656,7 +419,7 @@ module tb_glint_lockstep
   endtask
 
   task automatic test_shadow_reset();
-    set_cycle_limit(4000);
+    u_harness.set_cycle_limit(4000);
     for (int unsigned edges_low = 1; edges_low <= DELAY_CYCLES + 2; edges_low++) begin
       for (int unsigned repeat_index = 0; repeat_index < 3; repeat_index++) begin
         int unsigned fall_cycle;
@@ -665,18 +428,19 @@ module tb_glint_lockstep
         fall_cycle = $urandom_range(DELAY_CYCLES + 3, 0);
         while (cycle_now < fall_cycle) begin
           settle();
-          expect_value($sformatf("shadow_rst_no in cycle %0d", cycle_now), 64'(shadow_rst_n),
-                       64'(shadow_running(cycle_now)));
+          u_harness.expect_value($sformatf("shadow_rst_no in cycle %0d", cycle_now),
+                                 64'(shadow_rst_n), 64'(shadow_running(cycle_now)));
           next_cycle();
         end
         settle();
-        expect_value($sformatf("shadow_rst_no in cycle %0d", cycle_now), 64'(shadow_rst_n),
-                     64'(shadow_running(cycle_now)));
+        u_harness.expect_value($sformatf("shadow_rst_no in cycle %0d", cycle_now),
+                               64'(shadow_rst_n), 64'(shadow_running(cycle_now)));
         // falls with rst_ni, without a clock
         begin_reset();
         #(SETTLE);
-        expect_value("shadow_rst_no at the fall of rst_ni", 64'(shadow_rst_n), 64'(1'b0));
-        expect_value("primary_rst_no at the fall of rst_ni", 64'(primary_rst_n), 64'(1'b0));
+        u_harness.expect_value("shadow_rst_no at the fall of rst_ni", 64'(shadow_rst_n), 64'(1'b0));
+        u_harness.expect_value("primary_rst_no at the fall of rst_ni", 64'(primary_rst_n),
+                               64'(1'b0));
       end
     end
     apply_reset(1);
@@ -684,17 +448,19 @@ module tb_glint_lockstep
   endtask
 
   function automatic void check_feed_throughs(string what);
-    expect_value({what, ": primary_in_valid_o"}, 64'(primary_in_valid), 64'(in_valid));
-    expect_value({what, ": primary_in_data_o"}, 64'(primary_in_data), 64'(in_data));
-    expect_value({what, ": primary_out_credit_o"}, 64'(primary_out_credit), 64'(out_credit));
-    expect_value({what, ": primary_rst_no"}, 64'(primary_rst_n), 64'(rst_n));
+    u_harness.expect_value({what, ": primary_in_valid_o"}, 64'(primary_in_valid), 64'(in_valid));
+    u_harness.expect_value({what, ": primary_in_data_o"}, 64'(primary_in_data), 64'(in_data));
+    u_harness.expect_value({what, ": primary_out_credit_o"}, 64'(primary_out_credit),
+                           64'(out_credit));
+    u_harness.expect_value({what, ": primary_rst_no"}, 64'(primary_rst_n), 64'(rst_n));
     if (fail_safe === 1'b0) begin
-      expect_value({what, ": in_credit_o"}, 64'(in_credit), 64'(primary_drive[LSM_IN_CREDIT_BIT]));
+      u_harness.expect_value({what, ": in_credit_o"}, 64'(in_credit),
+                             64'(primary_drive[LSM_IN_CREDIT_BIT]));
     end
   endfunction
 
   task automatic test_pass_through();
-    set_cycle_limit(3000);
+    u_harness.set_cycle_limit(3000);
     for (int unsigned round = 0; round < 4; round++) begin
       new_segment();
       for (int unsigned index = 0; index < 200; index++) begin
@@ -711,12 +477,12 @@ module tb_glint_lockstep
         next_cycle();
       end
       // in fail-safe the credit gate holds in_credit_o low
-      flip_now(1'b0, bit_mask(LSM_FAIL_SAFE_BIT));
+      flip_now(1'b0, u_harness.bit_mask(LSM_FAIL_SAFE_BIT));
       run_cycles(2);
       credit_percent = 100;
       repeat (10) begin
         settle();
-        expect_value("in_credit_o in fail-safe", 64'(in_credit), 64'(1'b0));
+        u_harness.expect_value("in_credit_o in fail-safe", 64'(in_credit), 64'(1'b0));
         check_feed_throughs("in fail-safe");
         next_cycle();
       end
@@ -725,7 +491,7 @@ module tb_glint_lockstep
   endtask
 
   task automatic test_input_delay();
-    set_cycle_limit(4000);
+    u_harness.set_cycle_limit(4000);
     for (int unsigned round = 0; round < 8; round++) begin
       int unsigned edges_low;
       edges_low = $urandom_range(4, 1);
@@ -736,7 +502,8 @@ module tb_glint_lockstep
       repeat (edges_low - 1) begin
         next_cycle();
         settle();
-        expect_value("primary_rst_no with a flit in reset", 64'(primary_rst_n), 64'(1'b0));
+        u_harness.expect_value("primary_rst_no with a flit in reset", 64'(primary_rst_n),
+                               64'(1'b0));
       end
       sys_valid_percent  = (round % 2 == 0) ? 50 : 90;
       sys_credit_percent = 30;
@@ -745,8 +512,8 @@ module tb_glint_lockstep
         logic [LSM_STREAM_W-1:0] expected;
         settle();
         expected = shadow_running(cycle_now) ? stream_log[cycle_now-DELAY_CYCLES] : '0;
-        expect_value($sformatf("shadow stream in cycle %0d", cycle_now), 64'({
-                     shadow_in_valid, shadow_in_data, shadow_out_credit}), 64'(expected));
+        u_harness.expect_value($sformatf("shadow stream in cycle %0d", cycle_now), 64'({
+                               shadow_in_valid, shadow_in_data, shadow_out_credit}), 64'(expected));
         next_cycle();
       end
     end
@@ -755,7 +522,7 @@ module tb_glint_lockstep
   task automatic test_release_latency();
     lsm_data_t last_released;
     bit released_any;
-    set_cycle_limit(6000);
+    u_harness.set_cycle_limit(6000);
     for (int unsigned round = 0; round < 3; round++) begin
       new_segment();
       released_any  = 1'b0;
@@ -768,35 +535,35 @@ module tb_glint_lockstep
           released_any  = 1'b1;
           last_released = out_data;
         end else begin
-          expect_value("out_data_o between flits", 64'(out_data),
-                       64'(released_any ? last_released : 8'h00));
+          u_harness.expect_value("out_data_o between flits", 64'(out_data),
+                                 64'(released_any ? last_released : 8'h00));
         end
-        expect_value("fail_safe_o on a clean pair", 64'(fail_safe), 64'(1'b0));
+        u_harness.expect_value("fail_safe_o on a clean pair", 64'(fail_safe), 64'(1'b0));
         next_cycle();
       end
     end
     checks.check_count++;
-    if (u_monitor.release_count == 0 || u_monitor.latency_min != RELEASE_LATENCY ||
-        u_monitor.latency_max != RELEASE_LATENCY) begin
+    if (u_harness.u_monitor.release_count == 0 || u_harness.u_monitor.latency_min != RELEASE_LATENCY ||
+        u_harness.u_monitor.latency_max != RELEASE_LATENCY) begin
       checks.report_error($sformatf(
                           "release latency %0d..%0d over %0d flits, target %0d",
-                          u_monitor.latency_min,
-                          u_monitor.latency_max,
-                          u_monitor.release_count,
+                          u_harness.u_monitor.latency_min,
+                          u_harness.u_monitor.latency_max,
+                          u_harness.u_monitor.release_count,
                           RELEASE_LATENCY
                           ));
     end
     checks.check_count++;
-    if (u_monitor.release_run_max < 2 * STEP_COUNT) begin
+    if (u_harness.u_monitor.release_run_max < 2 * STEP_COUNT) begin
       checks.report_error($sformatf(
                           "longest run of released flits %0d: bursts did not go one per clock",
-                          u_monitor.release_run_max
+                          u_harness.u_monitor.release_run_max
                           ));
     end
   endtask
 
   task automatic test_mismatch_each_bit();
-    set_cycle_limit(24000);
+    u_harness.set_cycle_limit(24000);
     flit_percent = 50;
     // every bit on both sides, twice, in different cycles
     for (int unsigned round = 0; round < 2 * 2; round++) begin
@@ -808,24 +575,23 @@ module tb_glint_lockstep
         lsm_cause_t trip_cause;
         string what;
         new_segment();
-        what = $sformatf("%s %s", side_name(primary_side), lsm_bit_name(obs_bit));
+        what = $sformatf("%s %s", u_harness.side_name(primary_side), lsm_bit_name(obs_bit));
         flip_when_compared(primary_side, obs_bit, $urandom_range(DELAY_CYCLES + 30, DELAY_CYCLES + 1
                            ), flip_cycle);
-        latency_table(primary_side, obs_bit, flip_cycle, trip_at, trip_cause);
+        u_harness.latency_table(primary_side, obs_bit, flip_cycle, trip_at, trip_cause);
         expect_trip(what, trip_at, trip_cause);
-        if (trip_cause == LSM_CAUSE_PRI_FS) measure_solver_fail_safe(what, flip_cycle);
-        else measure_group_latency(what, lsm_group_of_bit(obs_bit));
+        u_harness.measure_trip_latency(what, trip_cause, obs_bit, flip_cycle);
         // the flit compared in the trip cycle and every later one stay in
         expect_isolated(what, AFTER_TRIP_CYCLES, trip_cause);
       end
     end
-    print_group_latencies("mismatch_each_bit");
+    u_harness.print_group_latencies("mismatch_each_bit");
   endtask
 
   task automatic test_code_byte_masked();
     int unsigned masked_flips;
     lsm_data_t   code_mask;
-    set_cycle_limit(8000);
+    u_harness.set_cycle_limit(8000);
     psen_high_percent = 50;
     masked_flips = 0;
     for (int unsigned round = 0; round < 4; round++) begin
@@ -845,9 +611,10 @@ module tb_glint_lockstep
       end
       run_cycles(DELAY_CYCLES + 1);
       checks.check_count++;
-      if (u_monitor.trip_seen || u_monitor.fail_safe_seen) begin
+      if (u_harness.u_monitor.trip_seen || u_harness.u_monitor.fail_safe_seen) begin
         checks.report_error(
-            $sformatf("a masked code-byte difference tripped in cycle %0d", u_monitor.trip_cycle));
+            $sformatf(
+            "a masked code-byte difference tripped in cycle %0d", u_harness.u_monitor.trip_cycle));
       end
     end
     // A psen_n difference, with the code byte differing too, is a code-bus
@@ -862,20 +629,20 @@ module tb_glint_lockstep
                != direction[0]) begin
           next_cycle();
         end
-        flip_now(side[0], bit_mask(LSM_PSEN_N_BIT) | (lsm_obs_t'(8'h80) << LSM_CODE_LSB));
-        latency_table(side[0], LSM_PSEN_N_BIT, cycle_now, trip_at, trip_cause);
-        expect_trip($sformatf("%s psen_n from %0d", side_name(side[0]), direction), trip_at,
-                    trip_cause);
-        measure_group_latency("psen_n", LSM_GROUP_CODE_BUS);
+        flip_now(side[0], u_harness.bit_mask(LSM_PSEN_N_BIT) | (lsm_obs_t'(8'h80) << LSM_CODE_LSB));
+        u_harness.latency_table(side[0], LSM_PSEN_N_BIT, cycle_now, trip_at, trip_cause);
+        expect_trip($sformatf("%s psen_n from %0d", u_harness.side_name(side[0]), direction),
+                    trip_at, trip_cause);
+        u_harness.measure_group_latency("psen_n", LSM_GROUP_CODE_BUS);
       end
     end
     $display("code_byte_masked: %0d masked code-byte differences, no trip", masked_flips);
-    print_group_latencies("code_byte_masked");
+    u_harness.print_group_latencies("code_byte_masked");
   endtask
 
   task automatic test_fail_safe_sources();
     int unsigned trip_at;
-    set_cycle_limit(6000);
+    u_harness.set_cycle_limit(6000);
     for (int unsigned round = 0; round < 2; round++) begin
       // The primary fails safe as a solver does: PRI_FS in the cycle it rises.
       new_segment();
@@ -883,17 +650,17 @@ module tb_glint_lockstep
       trip_at = cycle_now + 1;
       primary_fails_at = trip_at;
       expect_trip("primary fails safe", trip_at, LSM_CAUSE_PRI_FS);
-      measure_solver_fail_safe("primary fails safe", trip_at);
+      u_harness.measure_solver_latency("primary fails safe", trip_at);
       expect_isolated("primary fails safe", AFTER_TRIP_CYCLES, LSM_CAUSE_PRI_FS);
 
       // A one-cycle primary fail-safe, also at D = 0 where the fail-safe
       // group sees it in the same cycle.
       new_segment();
       run_until($urandom_range(DELAY_CYCLES + 30, 1));
-      flip_now(1'b1, bit_mask(LSM_FAIL_SAFE_BIT));
+      flip_now(1'b1, u_harness.bit_mask(LSM_FAIL_SAFE_BIT));
       trip_at = cycle_now;
       expect_trip("primary fail_safe pulse", trip_at, LSM_CAUSE_PRI_FS);
-      measure_solver_fail_safe("primary fail_safe pulse", trip_at);
+      u_harness.measure_solver_latency("primary fail_safe pulse", trip_at);
 
       // The shadow fails safe alone: its fail-safe, psen_n and credit change
       // together, and the fail-safe group names it.
@@ -902,21 +669,21 @@ module tb_glint_lockstep
       trip_at = cycle_now + 1;
       shadow_fails_at = trip_at;
       expect_trip("shadow fails safe", trip_at, LSM_CAUSE_MM_FS);
-      measure_group_latency("shadow fails safe", LSM_GROUP_FAIL_SAFE);
-      measure_solver_fail_safe("shadow fails safe", trip_at);
+      u_harness.measure_group_latency("shadow fails safe", LSM_GROUP_FAIL_SAFE);
+      u_harness.measure_solver_latency("shadow fails safe", trip_at);
 
       // Only the shadow's fail_safe bit.
       new_segment();
       run_until($urandom_range(DELAY_CYCLES + 30, 1));
-      flip_now(1'b0, bit_mask(LSM_FAIL_SAFE_BIT));
+      flip_now(1'b0, u_harness.bit_mask(LSM_FAIL_SAFE_BIT));
       trip_at = cycle_now;
       expect_trip("shadow fail_safe bit", trip_at, LSM_CAUSE_MM_FS);
 
       // Both in one cycle: the primary's own source wins.
       new_segment();
       run_until($urandom_range(DELAY_CYCLES + 30, 1));
-      flip_now(1'b1, bit_mask(LSM_FAIL_SAFE_BIT));
-      flip_now(1'b0, bit_mask(LSM_FAIL_SAFE_BIT));
+      flip_now(1'b1, u_harness.bit_mask(LSM_FAIL_SAFE_BIT));
+      flip_now(1'b0, u_harness.bit_mask(LSM_FAIL_SAFE_BIT));
       trip_at = cycle_now;
       expect_trip("both fail_safe bits", trip_at, LSM_CAUSE_PRI_FS);
 
@@ -931,13 +698,13 @@ module tb_glint_lockstep
     end
     $display(
         "fail_safe_sources: solver fail-safe to fail_safe_o at most %0d clocks over %0d trips (target %0d)",
-        solver_fail_safe_latency_max, solver_fail_safe_count, MISMATCH_TARGET);
+        u_harness.solver_latency_max, u_harness.solver_latency_count, u_harness.MISMATCH_TARGET);
   endtask
 
   // One source of each kind in one chosen cycle; kind index: 0 PRI_FS, 1 to 4
   // the groups, 5 a lane under test that does not flag.
   task automatic test_cause_priority();
-    set_cycle_limit(12000);
+    u_harness.set_cycle_limit(12000);
     for (int unsigned combination = 1; combination < (1 << NUM_KINDS); combination++) begin
       int unsigned trip_at;
       int unsigned lane_index;
@@ -954,13 +721,13 @@ module tb_glint_lockstep
       run_until(trip_at);
       expected = LSM_CAUSE_NONE;
       if (combination[KIND_ST]) begin
-        force_lane(st_group, st_lane);
+        u_harness.force_lane(st_group, st_lane);
         expected = lsm_selftest_cause(st_group, st_lane);
       end
       for (int kind = NUM_KINDS - 2; kind >= 0; kind--) begin
         if (combination[kind]) begin
           if (kind == KIND_PRI_FS) begin
-            flip_now(1'b1, bit_mask(LSM_FAIL_SAFE_BIT));
+            flip_now(1'b1, u_harness.bit_mask(LSM_FAIL_SAFE_BIT));
             expected = LSM_CAUSE_PRI_FS;
           end else begin
             int unsigned group;
@@ -973,7 +740,7 @@ module tb_glint_lockstep
               LSM_GROUP_IN_CREDIT: obs_bit = LSM_IN_CREDIT_BIT;
               default: obs_bit = $urandom_range(LSM_IN_CREDIT_BIT - 1, LSM_OUT_VALID_BIT);
             endcase
-            flip_now(1'b0, bit_mask(obs_bit));
+            flip_now(1'b0, u_harness.bit_mask(obs_bit));
             // at D = 0 the primary's fail_safe meets the shadow's flipped one
             if (!(group == LSM_GROUP_FAIL_SAFE && DELAY_CYCLES == 0 && combination[KIND_PRI_FS]))
               expected = lsm_mismatch_cause(group);
@@ -982,13 +749,13 @@ module tb_glint_lockstep
       end
       if (combination[KIND_PRI_FS]) expected = LSM_CAUSE_PRI_FS;
       next_cycle();
-      if (combination[KIND_ST]) release_lane(st_group, st_lane);
+      if (combination[KIND_ST]) u_harness.release_lane(st_group, st_lane);
       expect_trip($sformatf("sources %b", combination[NUM_KINDS-1:0]), trip_at, expected);
     end
   endtask
 
   task automatic test_first_trip_wins();
-    set_cycle_limit(8000);
+    u_harness.set_cycle_limit(8000);
     for (int unsigned round = 0; round < 12; round++) begin
       int unsigned flip_cycle;
       int unsigned trip_at;
@@ -1001,7 +768,7 @@ module tb_glint_lockstep
       obs_bit = $urandom_range(LSM_OBS_W - 1, 0);
       flip_when_compared(primary_side, obs_bit, $urandom_range(DELAY_CYCLES + 25, SETTLED_CYCLE),
                          flip_cycle);
-      latency_table(primary_side, obs_bit, flip_cycle, trip_at, trip_cause);
+      u_harness.latency_table(primary_side, obs_bit, flip_cycle, trip_at, trip_cause);
       expect_trip("first trip", trip_at, trip_cause);
       settle();
       held = out_data;
@@ -1010,15 +777,15 @@ module tb_glint_lockstep
       credit_percent = 70;
       request_percent = 30;
       for (int unsigned index = 0; index < 40; index++) begin
-        if (chance(30)) flip_now(1'b1, bit_mask($urandom_range(LSM_OBS_W - 1, 0)));
-        if (chance(30)) flip_now(1'b0, bit_mask($urandom_range(LSM_OBS_W - 1, 0)));
-        if (chance(10)) flip_now(1'b1, bit_mask(LSM_FAIL_SAFE_BIT));
+        if (chance(30)) flip_now(1'b1, u_harness.bit_mask($urandom_range(LSM_OBS_W - 1, 0)));
+        if (chance(30)) flip_now(1'b0, u_harness.bit_mask($urandom_range(LSM_OBS_W - 1, 0)));
+        if (chance(10)) flip_now(1'b1, u_harness.bit_mask(LSM_FAIL_SAFE_BIT));
         settle();
-        expect_value("fail_safe_o after the trip", 64'(fail_safe), 64'(1'b1));
-        expect_cause("cause_o after the trip", cause, trip_cause);
-        expect_value("out_valid_o after the trip", 64'(out_valid), 64'(1'b0));
-        expect_value("in_credit_o after the trip", 64'(in_credit), 64'(1'b0));
-        expect_value("out_data_o after the trip", 64'(out_data), 64'(held));
+        u_harness.expect_value("fail_safe_o after the trip", 64'(fail_safe), 64'(1'b1));
+        u_harness.expect_cause("cause_o after the trip", cause, trip_cause);
+        u_harness.expect_value("out_valid_o after the trip", 64'(out_valid), 64'(1'b0));
+        u_harness.expect_value("in_credit_o after the trip", 64'(in_credit), 64'(1'b0));
+        u_harness.expect_value("out_data_o after the trip", 64'(out_data), 64'(held));
         next_cycle();
       end
       default_rates();
@@ -1026,7 +793,7 @@ module tb_glint_lockstep
     // a new trip after reset records its own cause
     new_segment();
     run_until(SETTLED_CYCLE);
-    flip_now(1'b0, bit_mask(LSM_IN_CREDIT_BIT));
+    flip_now(1'b0, u_harness.bit_mask(LSM_IN_CREDIT_BIT));
     expect_trip("trip after reset", cycle_now, LSM_CAUSE_MM_IC);
   endtask
 
@@ -1041,24 +808,24 @@ module tb_glint_lockstep
     for (int unsigned cycle = 0; cycle <= POWER_ON_DONE_CYCLE; cycle++) begin
       run_until(cycle);
       settle();
-      expect_value($sformatf("%s: state_q in cycle %0d", what, cycle),
-                   64'(u_dut.u_selftest.state_q), 64'(expected_state[cycle]));
-      expect_value($sformatf("%s: inject_a in cycle %0d", what, cycle), 64'(u_dut.inject_a),
-                   64'(expected_inject_a[cycle]));
-      expect_value($sformatf("%s: inject_b in cycle %0d", what, cycle), 64'(u_dut.inject_b),
-                   64'(expected_inject_b[cycle]));
-      expect_value($sformatf("%s: selftest_done_o in cycle %0d", what, cycle), 64'(selftest_done),
-                   64'(cycle == POWER_ON_DONE_CYCLE));
-      expect_value($sformatf("%s: selftest_pass_o in cycle %0d", what, cycle), 64'(selftest_pass),
-                   64'(cycle == POWER_ON_DONE_CYCLE));
-      expect_value($sformatf("%s: fail_safe_o in cycle %0d", what, cycle), 64'(fail_safe),
-                   64'(1'b0));
+      u_harness.expect_value($sformatf("%s: state_q in cycle %0d", what, cycle),
+                             64'(u_harness.obs_state), 64'(expected_state[cycle]));
+      u_harness.expect_value($sformatf("%s: inject_a in cycle %0d", what, cycle),
+                             64'(u_harness.obs_inject_a), 64'(expected_inject_a[cycle]));
+      u_harness.expect_value($sformatf("%s: inject_b in cycle %0d", what, cycle),
+                             64'(u_harness.obs_inject_b), 64'(expected_inject_b[cycle]));
+      u_harness.expect_value($sformatf("%s: selftest_done_o in cycle %0d", what, cycle),
+                             64'(selftest_done), 64'(cycle == POWER_ON_DONE_CYCLE));
+      u_harness.expect_value($sformatf("%s: selftest_pass_o in cycle %0d", what, cycle),
+                             64'(selftest_pass), 64'(cycle == POWER_ON_DONE_CYCLE));
+      u_harness.expect_value($sformatf("%s: fail_safe_o in cycle %0d", what, cycle), 64'(fail_safe),
+                             64'(1'b0));
     end
   endtask
 
   task automatic test_selftest_reset();
     int unsigned released_in_steps;
-    set_cycle_limit(4000);
+    u_harness.set_cycle_limit(4000);
     released_in_steps = 0;
     flit_percent = 70;
     for (int unsigned round = 0; round < 10; round++) begin
@@ -1076,11 +843,11 @@ module tb_glint_lockstep
       run_cycles(DELAY_CYCLES + 4);
     end
     checks.check_count++;
-    if (u_monitor.pass_rise_count != 1 || u_monitor.pass_rise_cycle != POWER_ON_DONE_CYCLE) begin
+    if (u_harness.u_monitor.pass_rise_count != 1 || u_harness.u_monitor.pass_rise_cycle != POWER_ON_DONE_CYCLE) begin
       checks.report_error($sformatf(
                           "selftest_pass_o rose %0d times, last in cycle %0d",
-                          u_monitor.pass_rise_count,
-                          u_monitor.pass_rise_cycle
+                          u_harness.u_monitor.pass_rise_count,
+                          u_harness.u_monitor.pass_rise_cycle
                           ));
     end
     $display("selftest_reset: %0d flits released during power-on steps", released_in_steps);
@@ -1100,27 +867,27 @@ module tb_glint_lockstep
       run_until(cycle);
       if (cycle == ignored_at) selftest_req = 1'b1;
       settle();
-      expect_value($sformatf("%s: state_q in cycle %0d", what, cycle),
-                   64'(u_dut.u_selftest.state_q), 64'(step));
-      expect_value($sformatf("%s: selftest_done_o in cycle %0d", what, cycle), 64'(selftest_done),
-                   64'(cycle == taken_at + 1 + STEP_COUNT));
-      expect_value($sformatf("%s: selftest_pass_o in cycle %0d", what, cycle), 64'(selftest_pass),
-                   64'(cycle == taken_at + 1 + STEP_COUNT));
+      u_harness.expect_value($sformatf("%s: state_q in cycle %0d", what, cycle),
+                             64'(u_harness.obs_state), 64'(step));
+      u_harness.expect_value($sformatf("%s: selftest_done_o in cycle %0d", what, cycle),
+                             64'(selftest_done), 64'(cycle == taken_at + 1 + STEP_COUNT));
+      u_harness.expect_value($sformatf("%s: selftest_pass_o in cycle %0d", what, cycle),
+                             64'(selftest_pass), 64'(cycle == taken_at + 1 + STEP_COUNT));
     end
   endtask
 
   task automatic expect_idle_failed(string what);
     settle();
-    expect_value({what, ": state_q"}, 64'(u_dut.u_selftest.state_q), 64'(LSM_STATE_IDLE));
-    expect_value({what, ": inject_a"}, 64'(u_dut.inject_a), 64'(4'h0));
-    expect_value({what, ": inject_b"}, 64'(u_dut.inject_b), 64'(4'h0));
-    expect_value({what, ": selftest_done_o"}, 64'(selftest_done), 64'(1'b1));
-    expect_value({what, ": selftest_pass_o"}, 64'(selftest_pass), 64'(1'b0));
+    u_harness.expect_value({what, ": state_q"}, 64'(u_harness.obs_state), 64'(LSM_STATE_IDLE));
+    u_harness.expect_value({what, ": inject_a"}, 64'(u_harness.obs_inject_a), 64'(4'h0));
+    u_harness.expect_value({what, ": inject_b"}, 64'(u_harness.obs_inject_b), 64'(4'h0));
+    u_harness.expect_value({what, ": selftest_done_o"}, 64'(selftest_done), 64'(1'b1));
+    u_harness.expect_value({what, ": selftest_pass_o"}, 64'(selftest_pass), 64'(1'b0));
   endtask
 
   task automatic test_selftest_request();
     int unsigned taken_at;
-    set_cycle_limit(8000);
+    u_harness.set_cycle_limit(8000);
     for (int unsigned round = 0; round < 4; round++) begin
       new_segment();
       // a pulse while idle is taken; one during the steps is ignored
@@ -1141,7 +908,8 @@ module tb_glint_lockstep
       request_level = 1'b0;
       run_cycles(STEP_COUNT + 2);
       // a request in a trip cycle is not taken; psen_n is always compared
-      flip_now(1'b0, bit_mask(LSM_PSEN_N_BIT) | bit_mask($urandom_range(LSM_PSEN_N_BIT - 1, 0)));
+      flip_now(1'b0, u_harness.bit_mask(LSM_PSEN_N_BIT) | u_harness.bit_mask(
+               $urandom_range(LSM_PSEN_N_BIT - 1, 0)));
       selftest_req = 1'b1;
       next_cycle();
       expect_idle_failed("request in the trip cycle");
@@ -1156,7 +924,7 @@ module tb_glint_lockstep
   endtask
 
   task automatic test_selftest_stuck_lane();
-    set_cycle_limit(8000);
+    u_harness.set_cycle_limit(8000);
     for (int unsigned lane_index = 0; lane_index < STEP_COUNT; lane_index++) begin
       int unsigned group;
       int unsigned lane;
@@ -1167,29 +935,29 @@ module tb_glint_lockstep
       expected = lsm_selftest_cause(group, lane);
       // blind from reset: the power-on self-test trips in the lane's step
       begin_reset();
-      force_lane(group, lane);
+      u_harness.force_lane(group, lane);
       run_cycles($urandom_range(2, 0));
       end_reset();
       expect_trip($sformatf("%s lane %0d blind from reset", lsm_group_name(group), lane),
                   lane_index, expected);
       expect_idle_failed("after the failed power-on self-test");
-      release_lane(group, lane);
+      u_harness.release_lane(group, lane);
       // blind after a passed power-on self-test: the requested one trips
       new_segment();
       run_until(SETTLED_CYCLE);
-      force_lane(group, lane);
+      u_harness.force_lane(group, lane);
       run_cycles($urandom_range(20, 1));
       selftest_req = 1'b1;
       taken_at = cycle_now;
       expect_trip($sformatf("%s lane %0d blind, requested", lsm_group_name(group), lane),
                   taken_at + 1 + lane_index, expected);
       expect_idle_failed("after the failed requested self-test");
-      release_lane(group, lane);
+      u_harness.release_lane(group, lane);
     end
   endtask
 
   task automatic test_selftest_real_mismatch();
-    set_cycle_limit(12000);
+    u_harness.set_cycle_limit(12000);
     // every code byte is compared, so any code-bus bit can be chosen
     psen_high_percent = 0;
     for (int unsigned step_index = 0; step_index < STEP_COUNT; step_index++) begin
@@ -1204,48 +972,21 @@ module tb_glint_lockstep
           int unsigned trip_at;
           lsm_cause_t trip_cause;
           string what;
-          // variant 0: the injected bit; 1: another bit of the group; 2:
-          // another group
-          if (variant == 0) begin
-            obs_bit = lsm_injected_bit(group);
-          end else if (variant == 1) begin
-            if (group == LSM_GROUP_CODE_BUS)
-              obs_bit = $urandom_range(LSM_OBS_W - 1, LSM_ADDRESS_LSB + 1);
-            else if (group == LSM_GROUP_OUT_CHANNEL)
-              obs_bit = $urandom_range(LSM_IN_CREDIT_BIT - 1, LSM_OUT_DATA_LSB);
-            else continue;  // a one-bit group has no other bit
-          end else begin
-            do obs_bit = $urandom_range(LSM_OBS_W - 1, 0);
-                while (lsm_group_of_bit(obs_bit) == group);
-          end
-          what = $sformatf(
-              "step %s, %s %s",
-              lsm_state_name(
-                  lsm_step_of(group, step_index % 2)
-              ),
-              side_name(
-                  side[0]
-              ),
-              lsm_bit_name(
-                  obs_bit
-              )
-          );
+          if (!u_harness.step_case_bit(group, variant, obs_bit)) continue;
+          what = u_harness.step_case_name(step_index, side[0], obs_bit);
           new_segment();
           taken_at =
               $urandom_range(SETTLED_CYCLE + DELAY_CYCLES + 10, SETTLED_CYCLE + DELAY_CYCLES);
           step_cycle = taken_at + 1 + step_index;
-          // a primary difference waits D cycles to meet its step; the
-          // primary's own fail-safe is seen at once
-          flip_cycle = (side[0] && obs_bit != LSM_FAIL_SAFE_BIT) ? step_cycle - DELAY_CYCLES :
-              step_cycle;
+          flip_cycle = u_harness.step_flip_cycle(side[0], obs_bit, step_cycle);
           while (cycle_now < taken_at || cycle_now < flip_cycle) begin
             if (cycle_now == taken_at) selftest_req = 1'b1;
-            if (cycle_now == flip_cycle) flip_now(side[0], bit_mask(obs_bit));
+            if (cycle_now == flip_cycle) flip_now(side[0], u_harness.bit_mask(obs_bit));
             next_cycle();
           end
           if (cycle_now == taken_at) selftest_req = 1'b1;
-          if (cycle_now == flip_cycle) flip_now(side[0], bit_mask(obs_bit));
-          latency_table(side[0], obs_bit, flip_cycle, trip_at, trip_cause);
+          if (cycle_now == flip_cycle) flip_now(side[0], u_harness.bit_mask(obs_bit));
+          u_harness.latency_table(side[0], obs_bit, flip_cycle, trip_at, trip_cause);
           expect_trip(what, trip_at, trip_cause);
           expect_idle_failed(what);
         end
@@ -1254,7 +995,7 @@ module tb_glint_lockstep
   endtask
 
   task automatic test_selftest_abort();
-    set_cycle_limit(8000);
+    u_harness.set_cycle_limit(8000);
     for (int unsigned kind = 0; kind < NUM_KINDS; kind++) begin
       for (int unsigned requested = 0; requested < 2; requested++) begin
         int unsigned step_index;
@@ -1276,21 +1017,23 @@ module tb_glint_lockstep
         end
         run_until(step_cycle);
         case (kind)
-          KIND_PRI_FS: flip_now(1'b1, bit_mask(LSM_FAIL_SAFE_BIT));
-          KIND_ST: force_lane(group, lane);
-          default: flip_now(1'b0, bit_mask(lsm_injected_bit(kind - 1)));
+          KIND_PRI_FS: flip_now(1'b1, u_harness.bit_mask(LSM_FAIL_SAFE_BIT));
+          KIND_ST: u_harness.force_lane(group, lane);
+          default: flip_now(1'b0, u_harness.bit_mask(lsm_injected_bit(kind - 1)));
         endcase
         next_cycle();
-        if (kind == KIND_ST) release_lane(group, lane);
+        if (kind == KIND_ST) u_harness.release_lane(group, lane);
         for (int unsigned index = 0; index < 2 * STEP_COUNT; index++) begin
           expect_idle_failed($sformatf(
                              "kind %0d in step %0d, cycle %0d", kind, step_index, cycle_now));
           checks.check_count++;
-          if (!u_monitor.trip_seen || u_monitor.trip_cycle != step_cycle) begin
-            checks.report_error(
-                $sformatf(
-                "kind %0d: trip in cycle %0d, expected %0d", kind, u_monitor.trip_cycle, step_cycle
-                ));
+          if (!u_harness.u_monitor.trip_seen || u_harness.u_monitor.trip_cycle != step_cycle) begin
+            checks.report_error($sformatf(
+                                "kind %0d: trip in cycle %0d, expected %0d",
+                                kind,
+                                u_harness.u_monitor.trip_cycle,
+                                step_cycle
+                                ));
           end
           next_cycle();
         end
@@ -1300,7 +1043,7 @@ module tb_glint_lockstep
 
   task automatic test_reset_in_operation();
     int unsigned kinds_seen[4];
-    set_cycle_limit(12000);
+    u_harness.set_cycle_limit(12000);
     foreach (kinds_seen[kind]) kinds_seen[kind] = 0;
     for (int unsigned round = 0; round < 24; round++) begin
       int unsigned kind;
@@ -1319,11 +1062,11 @@ module tb_glint_lockstep
           // mid-self-test, requested
           selftest_req = 1'b1;
           run_cycles($urandom_range(STEP_COUNT, 1));
-          if (lsm_is_step(u_monitor.model.state())) kinds_seen[kind]++;
+          if (lsm_is_step(u_harness.u_monitor.model.state())) kinds_seen[kind]++;
         end
         2: begin
           // in fail-safe after a difference
-          flip_now(chance(50), bit_mask($urandom_range(LSM_CODE_LSB - 1, 0)));
+          flip_now(chance(50), u_harness.bit_mask($urandom_range(LSM_CODE_LSB - 1, 0)));
           run_cycles(DELAY_CYCLES + $urandom_range(5, 2));
           if (fail_safe === 1'b1) kinds_seen[kind]++;
         end
@@ -1331,7 +1074,7 @@ module tb_glint_lockstep
           // in the middle of the power-on self-test
           apply_reset(1);
           run_until($urandom_range(STEP_COUNT - 1, 0));
-          if (lsm_is_step(u_monitor.model.state())) kinds_seen[kind]++;
+          if (lsm_is_step(u_harness.u_monitor.model.state())) kinds_seen[kind]++;
         end
       endcase
       apply_reset($urandom_range(4, 1));
@@ -1350,7 +1093,7 @@ module tb_glint_lockstep
     int unsigned trips_by_cause[16];
     int unsigned resets;
     int unsigned forced_steps;
-    set_cycle_limit(60000);
+    u_harness.set_cycle_limit(60000);
     foreach (trips_by_cause[index]) trips_by_cause[index] = 0;
     resets = 0;
     forced_steps = 0;
@@ -1379,20 +1122,25 @@ module tb_glint_lockstep
         forced_group = 0;
         forced_lane = 0;
         if ($urandom_range(999, 0) < flip_rate) begin
-          flip_now(chance(50), bit_mask($urandom_range(LSM_OBS_W - 1, 0)));
+          flip_now(chance(50), u_harness.bit_mask($urandom_range(LSM_OBS_W - 1, 0)));
         end
-        if ($urandom_range(999, 0) < flip_rate / 4) flip_now(1'b1, bit_mask(LSM_FAIL_SAFE_BIT));
+        if ($urandom_range(999, 0) < flip_rate / 4)
+          flip_now(1'b1, u_harness.bit_mask(LSM_FAIL_SAFE_BIT));
         // a blind lane only in its own step, where the twin keeps comparing
-        if (lsm_is_step(u_monitor.model.state()) && $urandom_range(999, 0) < force_rate) begin
+        if (lsm_is_step(
+                u_harness.u_monitor.model.state()
+            ) && $urandom_range(
+                999, 0
+            ) < force_rate) begin
           forced = 1'b1;
-          forced_group = lsm_step_group(u_monitor.model.state());
-          forced_lane = lsm_step_lane(u_monitor.model.state());
-          force_lane(forced_group, forced_lane);
+          forced_group = lsm_step_group(u_harness.u_monitor.model.state());
+          forced_lane = lsm_step_lane(u_harness.u_monitor.model.state());
+          u_harness.force_lane(forced_group, forced_lane);
           forced_steps++;
         end
         if (forced) begin
           next_cycle();
-          release_lane(forced_group, forced_lane);
+          u_harness.release_lane(forced_group, forced_lane);
         end
         if (fail_safe === 1'b1 && $urandom_range(999, 0) < 5 * reset_rate) begin
           trips_by_cause[cause]++;
@@ -1405,7 +1153,7 @@ module tb_glint_lockstep
       end
     end
     $display("random: %0d resets, %0d blind steps, %0d differences, %0d flits released", resets,
-             forced_steps, flips_applied, u_monitor.release_count);
+             forced_steps, flips_applied, u_harness.u_monitor.release_count);
     for (int unsigned index = 1; index <= 13; index++) begin
       if (trips_by_cause[index] != 0) begin
         $display("random: %0d trips with cause %s", trips_by_cause[index], lsm_cause_name(
@@ -1421,8 +1169,7 @@ module tb_glint_lockstep
   initial begin
     string test_name;
     int unsigned seed;
-    checks = new("tb_glint_lockstep", MAX_ERRORS, DEFAULT_CYCLE_LIMIT);
-    u_monitor.checks = checks;
+    u_harness.start_bench("tb_glint_lockstep", "random", checks, seed, test_name);
     default_rates();
     in_reset = 1'b1;
     cycle_now = 0;
@@ -1431,19 +1178,10 @@ module tb_glint_lockstep
     gen_pc = '0;
     gen_out_data = '0;
     flips_applied = 0;
-    solver_fail_safe_latency_max = 0;
-    solver_fail_safe_count = 0;
-    foreach (group_latency_max[group]) begin
-      group_latency_max[group]   = 0;
-      group_latency_count[group] = 0;
-    end
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
-    void'($urandom(seed));
     $display("tb_glint_lockstep: TEST=%s SEED=%0d DELAY_CYCLES=%0d", test_name, seed, DELAY_CYCLES);
     // rst_ni starts high and falls before the first edge, so that the first
     // reset is a real asserting edge whatever the flops' random start.
-    drive_reset(1'b1);
+    u_harness.drive_reset(1'b1);
     drive_cycle();
     #(FIRST_RESET_AT);
     assert_reset();
@@ -1470,12 +1208,7 @@ module tb_glint_lockstep
       default: checks.report_error($sformatf("unknown test %s", test_name));
     endcase
     run_cycles(2);
-    $display(
-        "tb_glint_lockstep: %0d checks over %0d cycles; %0d flits released, latency %0d..%0d clocks (target %0d), longest back-to-back run %0d",
-        checks.check_count, u_monitor.cycles_checked, u_monitor.release_count,
-        u_monitor.release_count != 0 ? u_monitor.latency_min : 0, u_monitor.latency_max,
-        RELEASE_LATENCY, u_monitor.release_run_max);
-    checks.finish_test();
+    u_harness.finish_bench(RELEASE_LATENCY);
   end
 
 endmodule
