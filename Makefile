@@ -16,60 +16,84 @@ ELAB     := build/elab
 
 .PHONY: lint test elab coverage formal mutants pnr gate clean
 
+# Verilator -Wall and slang on every block and on every bench build of the
+# regression lists (<top> <list.f> [-G...]; a bench's list starts with the file
+# lists of the blocks it instantiates), side by side, one log each in
+# build/lint/; then Verible's format check on every source.
+LINT := build/lint
+
 lint:
+	mkdir -p $(LINT)
+	rm -f $(LINT)/*
+	# check <name> <top> <list> [params] [--timing]: writes <name>.log and <name>.rc
+	check() {
+	  local name=$$1 top=$$2 list=$$3 params=$$4 timing=$${5:-}
+	  { verilator --lint-only --quiet -Wall $$timing $(VLT) -f $$list --top-module $$top $$params &&
+	    slang -Werror -q -f $$list --top $$top $$params; } >$(LINT)/$$name.log 2>&1
+	  echo $$? >$(LINT)/$$name.rc
+	}
 	for block in $(BLOCKS); do
-	  echo "lint: $$block"
-	  verilator --lint-only --quiet -Wall $(VLT) -f rtl/$$block.f --top-module $$block
-	  slang -Werror -q -f rtl/$$block.f --top $$block
+	  check block_$$block $$block rtl/$$block.f "" &
 	done
-	# Each bench build of the regression lists: <top> <list.f> [-G...]; a
-	# bench's list starts with the file lists of the blocks it instantiates.
 	sed 's/#.*//' $(wildcard tests/cases/*.list) /dev/null \
-	  | awk '$$1 == "build" { $$1 = $$2 = ""; print }' \
-	  | while read -r top list params; do
-	    echo "lint: $$top $$list $$params"
-	    verilator --lint-only --quiet -Wall --timing $(VLT) -f $$list --top-module $$top $$params
-	    slang -Werror -q -f $$list --top $$top $$params
-	  done
+	  | awk '$$1 == "build" { name = $$2; $$1 = $$2 = ""; print name, $$0 }' >$(LINT)/benches.txt
+	while read -r name top list params; do
+	  while (($$(jobs -rp | wc -l) >= $$(nproc))); do wait -n || true; done
+	  check bench_$$name $$top $$list "$$params" --timing &
+	done <$(LINT)/benches.txt
+	wait
+	failed=0
+	for rc in $(LINT)/*.rc; do
+	  name=$$(basename $$rc .rc)
+	  if [[ $$(cat $$rc) == 0 ]]; then echo "lint: $$name clean"; else echo "lint: $$name FAILED"; cat $(LINT)/$$name.log; failed=1; fi
+	done
+	((failed == 0))
 	# With several files verible wants --inplace; --verify keeps it from writing.
 	verible-verilog-format --verify --inplace $(SV_FILES)
 
 test:
 	bash tests/regress.sh
 
-# Every block at its default build, its smallest legal one and the odd-sized
-# ones the tests use passes the checks; an out-of-range build must be refused
-# with the range message.
+# Every block's builds of lint/<top>.elab: each "elab <name> [-G P=V ...]"
+# must pass the checks of lint/elab.tcl, each "refuse <P> <V> [-G ...]" must be
+# refused with the range message. A block without a list fails. The builds
+# run side by side; one verdict line each.
 elab:
 	mkdir -p $(ELAB)
-	# elab <block> <name> [-G P=V ...]: log and netlist in build/elab/<block>_<name>.*
-	elab() { $(YOSYS) -l $(ELAB)/$$1_$$2.log -p "tcl lint/elab.tcl $$1 $(ELAB)/$$1_$$2 $${*:3}"; }
-	# refuse <block> <parameter> <value> [-G P=V ...]
-	refuse() {
-	  if elab $$1 refuse_$$2_$$3 -G $$2=$$3 $${*:4} 2>/dev/null; then
-	    echo "elab: $$1 $$2=$$3 was accepted"; exit 1
+	rm -f $(ELAB)/*.verdict
+	# run <block> <kind> <name|P> [V] [-G P=V ...]: writes <block>_<name>.verdict
+	run() {
+	  local block=$$1 kind=$$2 name=$$3 stem
+	  if [[ $$kind == elab ]]; then
+	    stem=$(ELAB)/$${block}_$$name
+	    if $(YOSYS) -l $$stem.log -p "tcl lint/elab.tcl $$block $$stem $${*:4}" >/dev/null 2>&1; then
+	      echo "elab: $$block $$name clean"
+	    else
+	      echo "elab: $$block $$name FAILED, see $$stem.log"
+	    fi >$$stem.verdict
+	  else
+	    stem=$(ELAB)/$${block}_refuse_$${name}_$$4
+	    if $(YOSYS) -l $$stem.log -p "tcl lint/elab.tcl $$block $$stem -G $$name=$$4 $${*:5}" >/dev/null 2>&1; then
+	      echo "elab: $$block $$name=$$4 was accepted: FAILED"
+	    elif grep -q "$$name = $$4 is outside" $$stem.log; then
+	      echo "elab: $$block $$name=$$4 refused, as it must be"
+	    else
+	      echo "elab: $$block $$name=$$4 failed without the range message: FAILED, see $$stem.log"
+	    fi >$$stem.verdict
 	  fi
-	  grep -q "$$2 = $$3 is outside" $(ELAB)/$$1_refuse_$$2_$$3.log
-	  echo "elab: $$1 $$2=$$3 refused, as it must be"
 	}
-	elab glint_solver default
-	elab glint_solver in3_out2 -G IN_CREDITS=3 -G OUT_CREDITS=2
-	elab glint_solver min -G IN_CREDITS=1 -G OUT_CREDITS=1 -G WDOG_CYCLES=16
-	refuse glint_solver IN_CREDITS 0
-	refuse glint_solver IN_CREDITS 17
-	elab glint_vital_driver default
-	elab glint_vital_driver min -G NUM_OUTPUTS=1 -G HALF_PERIOD_CYCLES=4 -G READBACK_CYCLES=3 \
-	  -G REFRESH_CYCLES=16 -G SENDER_CREDITS=1
-	elab glint_vital_driver max -G NUM_OUTPUTS=8 -G HALF_PERIOD_CYCLES=65536 -G READBACK_CYCLES=65535 \
-	  -G REFRESH_CYCLES=16777216 -G SENDER_CREDITS=16
-	for delay in 0 1 2 3 4 5 6 7 8; do
-	  elab glint_lockstep d$$delay -G DELAY_CYCLES=$$delay
+	for block in $(BLOCKS); do
+	  test -f lint/$$block.elab || { echo "elab: $$block has no lint/$$block.elab"; exit 1; }
+	  while read -r kind rest; do
+	    [[ -z $$kind || $$kind == \#* ]] && continue
+	    [[ $$kind == elab || $$kind == refuse ]] || { echo "elab: lint/$$block.elab: cannot parse $$kind $$rest"; exit 1; }
+	    while (($$(jobs -rp | wc -l) >= $$(nproc))); do wait -n || true; done
+	    run $$block $$kind $$rest &
+	  done <lint/$$block.elab
 	done
-	refuse glint_lockstep DELAY_CYCLES 9
-	refuse glint_vital_driver NUM_OUTPUTS 0
-	refuse glint_vital_driver NUM_OUTPUTS 9
-	refuse glint_vital_driver READBACK_CYCLES 2
-	refuse glint_vital_driver READBACK_CYCLES 250
+	wait
+	cat $(ELAB)/*.verdict
+	! grep -q FAILED $(ELAB)/*.verdict
 
 # Line, branch and expression coverage of the RTL over the whole regression,
 # and the cover points of every test plan; the regression itself must pass.
@@ -80,32 +104,41 @@ coverage:
 	  bash tests/regress.sh
 	python3 tests/coverage/check_coverage.py $(COVERAGE)/sim | tee $(COVERAGE)/report.txt
 
-# Proofs of the key control properties (tests/formal/glint_solver.sby): one
-# sby run per task, so that a failed task cannot hold up the others' job
-# slots; at most two solver processes at once. Work folders and logs in
-# build/formal/glint_solver_<task>.
-FORMAL     := build/formal
-FORMAL_SBY := tests/formal/glint_solver.sby
+# Proofs of every block's key control properties: every task of every
+# tests/formal/<top>.sby, side by side, one solver process each. Work folders
+# and logs in build/formal/<top>_<task>; any status but PASS fails, and so does
+# a proof file without a task.
+FORMAL := build/formal
 
 formal:
 	mkdir -p $(FORMAL)
-	rm -rf $(FORMAL)/glint_solver_*
-	tasks=$$(sby --dumptasks $(FORMAL_SBY))
-	[[ -n $$tasks ]] || { echo "formal: no task in $(FORMAL_SBY)"; exit 1; }
+	rm -rf $(FORMAL)/*
+	jobs=()
+	for sby_file in tests/formal/*.sby; do
+	  block=$$(basename $$sby_file .sby)
+	  tasks=$$(sby --dumptasks $$sby_file)
+	  [[ -n $$tasks ]] || { echo "formal: no task in $$sby_file"; exit 1; }
+	  for task in $$tasks; do
+	    while (($$(jobs -rp | wc -l) >= $$(nproc))); do wait -n || true; done
+	    # sby exits non-zero on FAIL, UNKNOWN, TIMEOUT or ERROR; the status
+	    # file must say PASS as well, and a missing one fails.
+	    TMPDIR=/tmp sby -f -j 1 -d $(FORMAL)/$${block}_$$task $$sby_file $$task \
+	      >$(FORMAL)/$${block}_$$task.log 2>&1 &
+	    jobs+=($${block}_$$task)
+	  done
+	done
+	wait || true
 	failed=0
-	for task in $$tasks; do
-	  # sby exits non-zero on FAIL, UNKNOWN, TIMEOUT or ERROR; the status
-	  # file must say PASS as well, and a missing one fails.
-	  TMPDIR=/tmp sby -f -j 2 -d $(FORMAL)/glint_solver_$$task $(FORMAL_SBY) $$task \
-	    >$(FORMAL)/glint_solver_$$task.log 2>&1 || failed=1
-	  status=$$(cat $(FORMAL)/glint_solver_$$task/status 2>/dev/null || echo MISSING)
-	  echo "formal: $$task $$status"
+	for job in "$${jobs[@]}"; do
+	  status=$$(cat $(FORMAL)/$$job/status 2>/dev/null || echo MISSING)
+	  echo "formal: $$job $$status"
 	  [[ $$status == PASS* ]] || failed=1
 	done
 	((failed == 0))
 
-# One-line RTL faults of tests/mutants/mutants.tsv, each planted in its own
-# copy under build/mutants/ and run against the test that must catch it.
+# One-line RTL faults of every block's table tests/mutants/*.tsv, each planted
+# in its own copy under build/mutants/ and run against the test that must
+# catch it.
 mutants:
 	bash tests/mutants/mutants.sh
 

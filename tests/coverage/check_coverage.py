@@ -2,7 +2,10 @@
 """Coverage sign-off of the regression: merges the Verilator coverage data of
 every run, reports line and branch coverage of the RTL per file and per block,
 holds each block to the limits, and requires every cover point named in a
-"Cover points" table of doc/*.rst to be hit."""
+"Cover points" table of doc/*.rst to be hit. Usage: check_coverage.py <folder>
+[--blocks top,...] [--docs doc/x.rst,...]; the options limit the check to
+those blocks and to the cover points of those documents (for a bench's own
+runs); without them every block and every document counts."""
 import glob
 import os
 import re
@@ -10,7 +13,7 @@ import sys
 
 LIMIT = 90.0  # percent of lines and of branches, per block
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-EXCLUSIONS = "tests/coverage/exclusions.txt"
+EXCLUSIONS = "tests/coverage/exclusions*.txt"
 problems = []
 
 
@@ -80,10 +83,11 @@ def block_files(list_path):
     return files
 
 
-def cover_point_names():
+def cover_point_names(docs=None):
     """First column of the simple table in each "Cover points" section."""
     names = {}
-    for path in sorted(glob.glob(os.path.join(ROOT, "doc", "*.rst"))):
+    paths = [os.path.join(ROOT, d) for d in docs] if docs else sorted(glob.glob(os.path.join(ROOT, "doc", "*.rst")))
+    for path in paths:
         doc = os.path.relpath(path, ROOT)
         with open(path, encoding="utf-8") as text:
             lines = text.read().splitlines() + [""]
@@ -108,7 +112,7 @@ def cover_point_names():
                         fail(f"{doc}:{row + 1}: cover point {name} also named in {names[name]}")
                     else:
                         names[name] = doc
-    if not any(where == os.path.join("doc", "test-plan.rst") for where in names.values()):
+    if not docs and not any(where == os.path.join("doc", "test-plan.rst") for where in names.values()):
         fail("doc/test-plan.rst: no cover point read from a Cover points section")
     return names
 
@@ -117,16 +121,21 @@ def read_exclusions():
     """Lines "<file>:<line> <point comment> -- <reason>" exclude points; lines
     "<file> -- <reason>" declare a block file that has no point at all."""
     exclusions = []
-    with open(os.path.join(ROOT, EXCLUSIONS), encoding="utf-8") as text:
-        for number, line in enumerate(text.read().splitlines(), 1):
-            if not line.strip() or line.startswith("#"):
-                continue
-            match = re.fullmatch(r"(rtl/[\w./-]+)(?::(\d+) (\S.*?))? -- (\S.*)", line.strip())
-            if not match:
-                fail(f"{EXCLUSIONS}:{number}: cannot parse {line!r}")
-                continue
-            file, at, comment, _ = match.groups()
-            exclusions.append((number, file, int(at) if at else None, comment))
+    paths = sorted(glob.glob(os.path.join(ROOT, EXCLUSIONS)))
+    if not paths:
+        fail(f"{EXCLUSIONS}: no exclusion file")
+    for path in paths:
+        where = os.path.relpath(path, ROOT)
+        with open(path, encoding="utf-8") as text:
+            for number, line in enumerate(text.read().splitlines(), 1):
+                if not line.strip() or line.startswith("#"):
+                    continue
+                match = re.fullmatch(r"(rtl/[\w./-]+)(?::(\d+) (\S.*?))? -- (\S.*)", line.strip())
+                if not match:
+                    fail(f"{where}:{number}: cannot parse {line!r}")
+                    continue
+                file, at, comment, _ = match.groups()
+                exclusions.append((f"{where}:{number}", file, int(at) if at else None, comment))
     return exclusions
 
 
@@ -139,9 +148,14 @@ def cell(hit, total):
 
 
 def main():
-    if len(sys.argv) != 2:
-        sys.exit("usage: check_coverage.py <regression folder, e.g. build/coverage/sim>")
-    logs = os.path.join(sys.argv[1], "logs")
+    args = sys.argv[1:]
+    options = {}
+    while len(args) >= 3 and args[-2] in ("--blocks", "--docs"):
+        options[args[-2]] = args[-1].split(",")
+        args = args[:-2]
+    if len(args) != 1:
+        sys.exit("usage: check_coverage.py <regression folder> [--blocks top,...] [--docs doc/x.rst,...]")
+    logs = os.path.join(args[0], "logs")
     runs = sorted(glob.glob(os.path.join(logs, "[0-9][0-9][0-9]_*.log")))
     if not runs:
         fail(f"{logs}: no run log")
@@ -164,6 +178,13 @@ def main():
     rtl = {p: c for p, c in points.items() if p[0].startswith("rtl" + os.sep)}
     files_with_points = {p[0] for p in rtl}
     in_blocks = {f for files in blocks.values() for f in files}
+    if "--blocks" in options:
+        unknown = set(options["--blocks"]) - set(blocks)
+        if unknown:
+            fail(f"--blocks: no file list for {', '.join(sorted(unknown))}")
+        blocks = {b: f for b, f in blocks.items() if b in options["--blocks"]}
+        checked = {f for files in blocks.values() for f in files}
+        exclusions = [e for e in exclusions if e[1] in checked]
     # Without --coverage-expr a continuous assign without ?: has no point at all.
     if not any(point[3] == "expr" for point in rtl):
         fail("no expression point in the data: the regression was built without --coverage-expr")
@@ -174,15 +195,15 @@ def main():
     for number, file, at, comment in exclusions:
         if at is None:
             if file in files_with_points or file not in in_blocks:
-                fail(f"{EXCLUSIONS}:{number}: {file} is not a block file without points")
+                fail(f"{number}: {file} is not a block file without points")
             no_points[file] = number
             continue
         matched = [p for p in rtl if p[0] == file and p[1] == at and p[4] == comment]
         if not matched:
-            fail(f"{EXCLUSIONS}:{number}: matches no coverage point")
+            fail(f"{number}: matches no coverage point")
         for point in matched:
             if rtl[point]:
-                fail(f"{EXCLUSIONS}:{number}: excluded point was hit {rtl[point]} times")
+                fail(f"{number}: excluded point was hit {rtl[point]} times")
             excluded[point] = number
 
     totals = {}  # file -> {kind: [hit, total]}
@@ -225,9 +246,9 @@ def main():
     for point in sorted(p for p, c in rtl.items() if not c and p not in excluded):
         print(f"missed {point[0]}:{point[1]} {point[3]} {point[4]}")
     for point, number in sorted(excluded.items()):
-        print(f"excluded {point[0]}:{point[1]} {point[4]} (exclusions line {number})")
+        print(f"excluded {point[0]}:{point[1]} {point[4]} ({number})")
 
-    names = cover_point_names()
+    names = cover_point_names(options.get("--docs"))
     for name, doc in names.items():
         if name not in user:
             fail(f"cover point {name} ({doc}): not in the coverage data")

@@ -1,33 +1,44 @@
 #!/usr/bin/env bash
-# make mutants: plants each one-line RTL fault of tests/mutants/mutants.tsv in
-# its own copy of the repository (build/mutants/<id>/), runs the test named for
-# it there, MUTANTS_JOBS (4) at a time, and prints one verdict per mutant; the
-# unmutated copy (build/mutants/base/) must pass the same tests. Argument draw
-# redraws the table's lines.
+# make mutants: plants each one-line RTL fault of the tables tests/mutants/*.tsv
+# (one per block) in its own copy of the repository
+# (build/mutants/<table>/<id>/), runs the test named for it there,
+# MUTANTS_JOBS (nproc) at a time over all tables, and prints one verdict per
+# mutant; the unmutated copy (build/mutants/<table>/base/) must pass the same
+# tests. Arguments: the tables to run (default: all); "draw TABLE" redraws
+# that table's lines. A table names its units in a header line
+# "# units: <files>" and the lines that count as data in "# data: <awk regex>",
+# matched against "<file>:<line text>".
 set -uo pipefail
 cd "$(dirname "$0")/../.."
+root=$PWD
 
-table=tests/mutants/mutants.tsv
-work=build/mutants
-slots=${MUTANTS_JOBS:-4}
+work=${MUTANTS_WORK:-build/mutants}
+slots=${MUTANTS_JOBS:-$(nproc)}
 minimum=30
 waiver_limit=2
 per_kind=15
-units=(rtl/glint_pkg.sv rtl/glint_fetch_ctrl.sv rtl/glint_datapath.sv rtl/glint_in_port.sv
-  rtl/glint_out_port.sv rtl/glint_supervisor.sv)
 # Each mutant: one compiler process and one simulation at a time
 # (nproc, which sizes the runner's slots, obeys OMP_NUM_THREADS). -O0 builds
 # the benches about three times faster, and their runs are short.
 vflags='--build-jobs 1 --verilate-jobs 1 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0'
 
+# header <table> <key>: the value of the table's "# key: value" line.
+header() {
+  sed -n "s/^# $2: //p" "$1" | head -1
+}
+
 # Candidate lines: a line of a unit that holds logic (an assignment, a
 # condition, a case, a loop header or a return), not a comment, a blank, a
 # declaration, a line of an assertion macro or of a simulation-only block,
 # the generate loop of assertion checks, or a case selector opened on the
-# line before its operands. Kind: data in the datapath and on the byte paths of
-# the other units, control elsewhere. Prints file, line, kind and text.
+# line before its operands. Kind: data where "<file>:<text>" matches the
+# table's data pattern (the solver's: the datapath and the byte paths of the
+# other units), control elsewhere. Prints file, line, kind and text.
+# Arguments: the data pattern, then the units.
 candidates() {
-  awk '
+  local data=$1
+  shift
+  awk -v data="$data" '
     FNR == 1 { in_macro = 0; in_sim = 0 }
     {
       text = $0
@@ -44,57 +55,84 @@ candidates() {
       if (text ~ /^[ \t]*(localparam|parameter|typedef|input|output|module|package|import|function)[ \t]/) next
       if (text ~ /^[ \t]*[A-Za-z_][A-Za-z0-9_:]*([ \t]*\[[^]]*\])*[ \t]+[A-Za-z_][A-Za-z0-9_]*([ \t]*\[[^]]*\])*[ \t]*;[ \t]*$/) next
       if (text !~ /=|\?|(^|[^A-Za-z_])(if|case|for|return)[ \t]*\(|return /) next
-      kind = "control"
-      if (FILENAME ~ /glint_datapath/ || text ~ /buffer|in_data|head_data|out_data|push_data|imm_o|rel_o/) kind = "data"
+      kind = ((FILENAME ":" text) ~ data) ? "data" : "control"
       gsub(/^[ \t]+|[ \t]+$/, "", $0)
       printf "%s\t%d\t%s\t%s\n", FILENAME, FNR, kind, $0
-    }' "${units[@]}"
+    }' "$@"
 }
 
-# A fixed pseudo-random stream (AES-CTR keystream of a fixed pass phrase), as
-# the coreutils manual suggests for a repeatable shuf.
+# A fixed pseudo-random stream (AES-CTR keystream of a fixed pass phrase, one
+# per table), as the coreutils manual suggests for a repeatable shuf.
 random_source() {
-  openssl enc -aes-256-ctr -md sha256 -pass pass:glint-solver-mutants -nosalt </dev/zero 2>/dev/null
+  openssl enc -aes-256-ctr -md sha256 -pass "pass:$1" -nosalt </dev/zero 2>/dev/null
+}
+# The solver's table keeps the pass phrase of its original draw.
+phrase() {
+  local stem
+  stem=$(basename "$1" .tsv)
+  [[ $stem == mutants ]] && echo glint-solver-mutants || echo "glint-$stem-mutants"
 }
 
 if [[ ${1:-} == draw ]]; then
+  table=${2:?usage: mutants.sh draw TABLE}
+  read -r -a units <<<"$(header "$table" units)"
+  data=$(header "$table" data)
+  ((${#units[@]})) && [[ -n $data ]] || { echo "$table: no units or data header" >&2; exit 1; }
   for kind in control data; do
-    candidates | awk -F'\t' -v kind="$kind" '$3 == kind' | shuf -n "$per_kind" --random-source=<(random_source)
+    candidates "$data" "${units[@]}" | awk -F'\t' -v kind="$kind" '$3 == kind' |
+      shuf -n "$per_kind" --random-source=<(random_source "$(phrase "$table")")
   done
   exit
 fi
 
-# Rows: id file line kind old new build test expect reason, tab-separated.
-ids=() errors=0 control_rows=0 waived_rows=0
-declare -A row_file row_line row_kind row_old row_new row_build row_test row_expect row_reason
+tables=("$@")
+((${#tables[@]})) || tables=(tests/mutants/*.tsv)
+
+# Rows: id file line kind old new build test expect reason, tab-separated. A
+# mutant's key is <table>/<id>.
+keys=() errors=0
+declare -A row_file row_line row_kind row_old row_new row_build row_test row_expect row_reason row_eqy
 declare -A base_tests
 bad_row() {
-  echo "ERROR       $table: $1"
+  echo "ERROR       $1"
   errors=$((errors + 1))
 }
-while IFS=$'\t' read -r id file line kind old new build test expect reason extra; do
-  [[ -z $id || $id == \#* ]] && continue
-  if [[ -n ${extra:-} || -z ${reason:-} || ! $id =~ ^m[0-9]+$ || -n ${row_file[$id]+set} ||
-    " ${units[*]} " != *" $file "* || ! $line =~ ^[1-9][0-9]*$ || ! $kind =~ ^(control|data)$ ||
-    ! $expect =~ ^(killed|equivalent|waived)$ || -z $old || $old == "$new" ]]; then
-    bad_row "cannot parse the row of $id"
+for table in "${tables[@]}"; do
+  stem=$(basename "$table" .tsv)
+  read -r -a units <<<"$(header "$table" units)"
+  if [[ ! -f $table || $table != tests/mutants/*.tsv ]] || ((${#units[@]} == 0)) ||
+    [[ -z $(header "$table" data) ]]; then
+    bad_row "$table: not a table of tests/mutants with units and data headers"
     continue
   fi
-  if [[ $expect == waived && $reason == - ]]; then bad_row "$id is waived without a reason"; fi
-  if [[ $expect == equivalent && ! -f tests/mutants/$id.eqy ]]; then bad_row "$id has no tests/mutants/$id.eqy"; fi
-  ids+=("$id")
-  [[ $kind == control ]] && control_rows=$((control_rows + 1))
-  [[ $expect == waived ]] && waived_rows=$((waived_rows + 1))
-  row_file[$id]=$file row_line[$id]=$line row_kind[$id]=$kind row_old[$id]=$old row_new[$id]=$new
-  row_build[$id]=$build row_test[$id]=$test row_expect[$id]=$expect row_reason[$id]=$reason
-  if [[ $expect != equivalent ]]; then base_tests[$build]+="${base_tests[$build]:+|}$test"; fi
-done <"$table"
-if ((${#ids[@]} < minimum)); then bad_row "${#ids[@]} mutants, fewer than $minimum"; fi
-if ((control_rows * 2 != ${#ids[@]})); then bad_row "control mutants are not half of them"; fi
-if ((waived_rows > waiver_limit)); then bad_row "more than $waiver_limit waived"; fi
+  count=0 control_rows=0 waived_rows=0
+  while IFS=$'\t' read -r id file line kind old new build test expect reason extra; do
+    [[ -z $id || $id == \#* ]] && continue
+    key=$stem/$id
+    if [[ -n ${extra:-} || -z ${reason:-} || ! $id =~ ^m[0-9]+$ || -n ${row_file[$key]+set} ||
+      " ${units[*]} " != *" $file "* || ! $line =~ ^[1-9][0-9]*$ || ! $kind =~ ^(control|data)$ ||
+      ! $expect =~ ^(killed|equivalent|waived)$ || -z $old || $old == "$new" ]]; then
+      bad_row "$table: cannot parse the row of $id"
+      continue
+    fi
+    row_eqy[$key]=tests/mutants/${stem}_$id.eqy
+    if [[ $expect == waived && $reason == - ]]; then bad_row "$table: $id is waived without a reason"; fi
+    if [[ $expect == equivalent && ! -f ${row_eqy[$key]} ]]; then bad_row "$table: $id has no ${row_eqy[$key]}"; fi
+    keys+=("$key")
+    count=$((count + 1))
+    [[ $kind == control ]] && control_rows=$((control_rows + 1))
+    [[ $expect == waived ]] && waived_rows=$((waived_rows + 1))
+    row_file[$key]=$file row_line[$key]=$line row_kind[$key]=$kind row_old[$key]=$old row_new[$key]=$new
+    row_build[$key]=$build row_test[$key]=$test row_expect[$key]=$expect row_reason[$key]=$reason
+    if [[ $expect != equivalent ]]; then base_tests[$stem/$build]+="${base_tests[$stem/$build]:+|}$test"; fi
+  done <"$table"
+  if ((count < minimum)); then bad_row "$table: $count mutants, fewer than $minimum"; fi
+  if ((control_rows * 2 != count)); then bad_row "$table: control mutants are not half of them"; fi
+  if ((waived_rows > waiver_limit)); then bad_row "$table: more than $waiver_limit waived"; fi
+done
 table_errors=$errors
 
-# Copies the sources the runner needs into $1; plants the row's fault if $2 is given.
+# Copies the sources the runner needs into $1; plants the fault of key $2 if given.
 make_copy() {
   local dir=$1 id=${2:-} text
   rm -rf "$dir"
@@ -140,7 +178,7 @@ run_mutant() {
   if ! result=$(make_copy "$dir" "$id"); then
     echo "error: $result"
   elif [[ ${row_expect[$id]} == equivalent ]]; then
-    if (cd "$dir" && TMPDIR=/tmp eqy -f "../../../tests/mutants/$id.eqy" -d eqy) >"$dir/eqy.log" 2>&1; then
+    if (cd "$dir" && TMPDIR=/tmp eqy -f "$root/${row_eqy[$id]}" -d eqy) >"$dir/eqy.log" 2>&1; then
       echo equivalent
     else
       echo "error: eqy found no proof, see $dir/eqy.log"
@@ -156,13 +194,17 @@ wait_for_slot() {
 
 mkdir -p "$work"
 if ((table_errors == 0)); then
-  make_copy "$work/base"
-  for build in "${!base_tests[@]}"; do
-    wait_for_slot
-    run_tests "$work/base" "$build" "${base_tests[$build]}" >"$work/base/verdict_$build" &
+  for stem in $(printf '%s\n' "${!base_tests[@]}" | cut -d/ -f1 | sort -u); do
+    make_copy "$work/$stem/base"
   done
-  for id in "${ids[@]}"; do
+  for entry in "${!base_tests[@]}"; do
+    stem=${entry%%/*} build=${entry#*/}
     wait_for_slot
+    run_tests "$work/$stem/base" "$build" "${base_tests[$entry]}" >"$work/$stem/base/verdict_$build" &
+  done
+  for id in "${keys[@]}"; do
+    wait_for_slot
+    mkdir -p "$work/${id%/*}"
     run_mutant "$id" >"$work/$id.verdict" &
   done
   wait
@@ -170,19 +212,20 @@ fi
 
 killed=0 survived=0 equivalent=0 waived=0
 declare -A base_failed
-for build in "${!base_tests[@]}"; do
-  verdict=$(cat "$work/base/verdict_$build" 2>/dev/null)
+for entry in "${!base_tests[@]}"; do
+  stem=${entry%%/*} build=${entry#*/}
+  verdict=$(cat "$work/$stem/base/verdict_$build" 2>/dev/null)
   if [[ $verdict != passed ]]; then
-    bad_row "unmutated copy, build $build (${base_tests[$build]}): ${verdict:-no verdict}"
-    base_failed[$build]=1
+    bad_row "unmutated copy of $stem, build $build (${base_tests[$entry]}): ${verdict:-no verdict}"
+    base_failed[$entry]=1
   fi
 done
-for id in "${ids[@]}"; do
+for id in "${keys[@]}"; do
   ((table_errors == 0)) || break
   verdict=$(cat "$work/$id.verdict" 2>/dev/null)
   where="${row_file[$id]}:${row_line[$id]} ${row_build[$id]} ${row_test[$id]}"
   # A test that fails without the fault kills nothing.
-  if [[ -n ${base_failed[${row_build[$id]}]+set} ]]; then verdict="error: the unmutated copy fails"; fi
+  if [[ -n ${base_failed[${id%/*}/${row_build[$id]}]+set} ]]; then verdict="error: the unmutated copy fails"; fi
   case ${row_expect[$id]}-${verdict%%:*} in
     killed-killed | waived-killed) label=KILLED killed=$((killed + 1)) ;;
     equivalent-equivalent) label=EQUIVALENT equivalent=$((equivalent + 1)) ;;
@@ -193,4 +236,4 @@ for id in "${ids[@]}"; do
   printf '%-11s %s %s  %s\n' "$label" "$id" "$where" "${verdict#*: }"
 done
 echo "$killed killed, $survived survived, $equivalent equivalent, $waived waived, $errors errors"
-((survived == 0 && errors == 0))
+((survived == 0 && errors == 0 && ${#keys[@]} > 0))
