@@ -1,6 +1,7 @@
 # glint_vital_driver timing constraints: one 50 MHz clock on sky130hd, every
 # port constrained against it with the budgets of the specification's Timing
-# section; readback_i is asynchronous and is resolved by the synchronizer.
+# section; readback_i and master_readback_i are asynchronous and are resolved
+# by the synchronizer.
 set clk_period 20.0
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
@@ -16,19 +17,20 @@ set_input_delay [expr {0.2 * $clk_period}] -clock clk_i \
 # as an input launched by that synchronizer's flop, with the same 20 %.
 set_input_delay [expr {0.2 * $clk_period}] -clock clk_i [get_ports rst_ni]
 
-# readback_i comes from the field with no relation to clk_i: any arrival is
-# legal, and metastability at the first synchronizer stage (the port's only
-# loads) is resolved by the second stage, not by timing. So there is no setup
-# or hold relation to clk_i: the zero input delay only gives the path a start,
-# the hold check is removed, and the setup check is replaced by a bound of one
-# period on the wire from the pin to the first stage, which keeps a long route
-# from going unnoticed and leaves no endpoint unconstrained. Each bit is
-# checked alone, so no skew bound between bits is needed. The path from the
-# first stage to the second stays timed, so the second stage gets a full cycle
-# of resolution time.
-set_input_delay 0.0 -clock clk_i [get_ports {readback_i[*]}]
-set_max_delay $clk_period -ignore_clock_latency -from [get_ports {readback_i[*]}]
-set_false_path -hold -from [get_ports {readback_i[*]}]
+# readback_i and master_readback_i come from the field with no relation to
+# clk_i: any arrival is legal, and metastability at the first synchronizer
+# stage (the port's only loads) is resolved by the second stage, not by
+# timing. So there is no setup or hold relation to clk_i: the zero input
+# delay only gives the path a start, the hold check is removed, and the setup
+# check is replaced by a bound of one period on the wire from the pin to the
+# first stage, which keeps a long route from going unnoticed and leaves no
+# endpoint unconstrained. Each bit is checked alone, so no skew bound between
+# bits is needed. The path from the first stage to the second stays timed, so
+# the second stage gets a full cycle of resolution time.
+set readback_ports [get_ports {readback_i[*] master_readback_i}]
+set_input_delay 0.0 -clock clk_i $readback_ports
+set_max_delay $clk_period -ignore_clock_latency -from $readback_ports
+set_false_path -hold -from $readback_ports
 
 # Every output comes from a flop; 20 % covers the wire to the partner or the
 # field interface and its setup.

@@ -1,10 +1,10 @@
 `verilator_config
 // The specification's observation nets in the driver's top (sender_credits,
-// fresh_count, settle_count, phase_count, master_phase_count) exist for the
+// fresh_count, frame_count, settle_count, master_settle_count) exist for the
 // benches, which read them by hierarchical reference or bind; no RTL reads
 // them.
 lint_off -rule UNUSEDSIGNAL -file "*/glint_vital_driver.sv" -match "*: 'sender_credits'"
 lint_off -rule UNUSEDSIGNAL -file "*/glint_vital_driver.sv" -match "*: 'fresh_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/glint_vital_driver.sv" -match "*: 'frame_count'"
 lint_off -rule UNUSEDSIGNAL -file "*/glint_vital_driver.sv" -match "*: 'settle_count'"
-lint_off -rule UNUSEDSIGNAL -file "*/glint_vital_driver.sv" -match "*: 'phase_count'"
-lint_off -rule UNUSEDSIGNAL -file "*/glint_vital_driver.sv" -match "*: 'master_phase_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/glint_vital_driver.sv" -match "*: 'master_settle_count'"

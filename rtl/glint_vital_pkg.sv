@@ -24,12 +24,16 @@ package glint_vital_pkg;
   // when the edge lands on the sampling clock: a shorter window would fault
   // a healthy circuit.
   localparam int unsigned READBACK_CYCLES_MIN = SYNC_STAGES + 1;
-  // The window must close inside the half period, so that every edge is
-  // checked before the next one; the upper limit of READBACK_CYCLES is
-  // therefore HALF_PERIOD_CYCLES - 1, and this is the shortest half period.
-  localparam int unsigned HALF_PERIOD_CYCLES_MIN = READBACK_CYCLES_MIN + 1;
-  // Keeps each output's phase counter at 16 bits: 381 Hz at 50 MHz.
+  // Keeps the frame counter at 16 bits: 381 Hz at 50 MHz.
   localparam int unsigned HALF_PERIOD_CYCLES_MAX = 65536;
+  // The half period holds one slot of READBACK_CYCLES + 1 clocks for each
+  // output and one for the master enable, so that every readback window
+  // closes before another source's edge. The widest window is the one that
+  // a frame of one output and the master enable fits in the longest half
+  // period, and the shortest half period holds that frame at the shortest
+  // window.
+  localparam int unsigned READBACK_CYCLES_MAX = HALF_PERIOD_CYCLES_MAX / (NUM_OUTPUTS_MIN + 1) - 1;
+  localparam int unsigned HALF_PERIOD_CYCLES_MIN = (NUM_OUTPUTS_MIN + 1) * (READBACK_CYCLES_MIN + 1);
   // The range of the solver's watchdog, which already bounds the gap between
   // the flits of a solver that is running.
   localparam int unsigned REFRESH_CYCLES_MIN = 16;
@@ -63,6 +67,20 @@ package glint_vital_pkg;
   // Width of an index into depth entries (at least one bit).
   function automatic int unsigned vital_index_width(input int unsigned depth);
     return (depth < 2) ? 1 : $clog2(depth);
+  endfunction
+
+  // The shortest half period of a build: a slot of readback_cycles + 1
+  // clocks for each output and for the master enable.
+  function automatic int unsigned vital_frame_min(input int unsigned num_outputs,
+                                                  input int unsigned readback_cycles);
+    return (num_outputs + 1) * (readback_cycles + 1);
+  endfunction
+
+  // Spacing of the slots in the frame: the frame spread evenly over the half
+  // period, so that the edges keep the largest distance the build allows.
+  function automatic int unsigned vital_slot_cycles(input int unsigned half_period_cycles,
+                                                    input int unsigned num_outputs);
+    return half_period_cycles / (num_outputs + 1);
   endfunction
 
 endpackage

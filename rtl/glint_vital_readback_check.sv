@@ -1,6 +1,7 @@
-// glint_vital_readback_check: readback window of one output of
-// glint_vital_driver. Counts the cycles since the last drive edge and, once
-// the window has closed, classifies a readback that disagrees with the drive.
+// glint_vital_readback_check: readback window of one output, or of the master
+// enable, of glint_vital_driver. Counts the cycles since the last drive edge
+// and, once the window has closed, classifies a readback that disagrees with
+// the drive.
 `include "glint_assert.svh"
 
 module glint_vital_readback_check
@@ -18,10 +19,10 @@ module glint_vital_readback_check
     output readback_verdict_e                verdict_o
 );
 
-  // The unit does not see the half period; the top checks the real upper
-  // limit, HALF_PERIOD_CYCLES - 1.
+  // The unit does not see the frame; the top checks that the window fits in
+  // a slot of it.
   `GLINT_STATIC_RANGE(g_readback_cycles_range, READBACK_CYCLES, READBACK_CYCLES_MIN,
-                      HALF_PERIOD_CYCLES_MAX - 1)
+                      READBACK_CYCLES_MAX)
 
   typedef logic [SETTLE_W-1:0] settle_count_t;
 

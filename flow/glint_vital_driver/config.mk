@@ -22,10 +22,10 @@ export CORNERS        = slow fast
 export SLOW_LIB_FILES = $(SKY130HD_LIB)/sky130_fd_sc_hd__ss_100C_1v60.lib
 export FAST_LIB_FILES = $(SKY130HD_LIB)/sky130_fd_sc_hd__ff_n40C_1v95.lib
 
-# A fixed floorplan: at the default parameters the block is about 180 flops
-# and 600 gates, some 9,000 um2 after synthesis, under half of this core with
-# room for the resizer's buffers; a core under about 30 um would stop the
-# power grid.
+# A fixed floorplan: at the default parameters the block is about 130 flops
+# and 300 gates, some 5,000 um2 of cells after synthesis, a third of this
+# core with room for the resizer's buffers; a core under about 30 um would
+# stop the power grid.
 export DIE_AREA      = 0 0 170 170
 export CORE_AREA     = 10 10 160 160
 export PLACE_DENSITY = 0.6
