@@ -17,7 +17,7 @@ module glint_vital_harness
     // give them.
     localparam int unsigned CREDIT_W           = vm_count_width(SENDER_CREDITS),
     localparam int unsigned FRESH_W            = vm_count_width(REFRESH_CYCLES),
-    localparam int unsigned PHASE_W            = vm_index_width(HALF_PERIOD_CYCLES),
+    localparam int unsigned FRAME_W            = vm_index_width(HALF_PERIOD_CYCLES),
     localparam int unsigned SETTLE_W           = vm_count_width(READBACK_CYCLES)
 ) (
     // Low from before time 0: no process that waits on the clock sees an edge
@@ -37,6 +37,8 @@ module glint_vital_harness
     output logic                   stale_o,
     output logic [NUM_OUTPUTS-1:0] open_fault_o,
     output logic [NUM_OUTPUTS-1:0] stuck_on_fault_o,
+    output logic                   master_open_fault_o,
+    output logic                   master_stuck_on_fault_o,
     output logic                   protocol_fault_o,
     output logic                   health_lost_o
 );
@@ -46,6 +48,7 @@ module glint_vital_harness
   // ---------------------------------------------------------------------------
 
   logic [NUM_OUTPUTS-1:0] readback;
+  logic                   master_readback;
 
   initial begin
     forever #(CLK_HALF) clk_o = ~clk_o;
@@ -58,30 +61,35 @@ module glint_vital_harness
       .REFRESH_CYCLES    (REFRESH_CYCLES),
       .SENDER_CREDITS    (SENDER_CREDITS)
   ) u_driver (
-      .clk_i           (clk_o),
-      .rst_ni          (rst_no),
-      .cmd_valid_i     (cmd_valid_i),
-      .cmd_data_i      (cmd_data_i),
-      .cmd_credit_o    (cmd_credit_o),
-      .healthy_i       (healthy_i),
-      .readback_i      (readback),
-      .drive_o         (drive_o),
-      .master_enable_o (master_enable_o),
-      .stale_o         (stale_o),
-      .open_fault_o    (open_fault_o),
-      .stuck_on_fault_o(stuck_on_fault_o),
-      .protocol_fault_o(protocol_fault_o),
-      .health_lost_o   (health_lost_o)
+      .clk_i                  (clk_o),
+      .rst_ni                 (rst_no),
+      .cmd_valid_i            (cmd_valid_i),
+      .cmd_data_i             (cmd_data_i),
+      .cmd_credit_o           (cmd_credit_o),
+      .healthy_i              (healthy_i),
+      .readback_i             (readback),
+      .master_readback_i      (master_readback),
+      .drive_o                (drive_o),
+      .master_enable_o        (master_enable_o),
+      .stale_o                (stale_o),
+      .open_fault_o           (open_fault_o),
+      .stuck_on_fault_o       (stuck_on_fault_o),
+      .master_open_fault_o    (master_open_fault_o),
+      .master_stuck_on_fault_o(master_stuck_on_fault_o),
+      .protocol_fault_o       (protocol_fault_o),
+      .health_lost_o          (health_lost_o)
   );
 
   glint_vital_field_model #(
       .NUM_OUTPUTS (NUM_OUTPUTS),
       .CLOCK_PERIOD(CLOCK_PERIOD)
   ) u_field (
-      .clk_i     (clk_o),
-      .rst_ni    (rst_no),
-      .drive_i   (drive_o),
-      .readback_o(readback)
+      .clk_i            (clk_o),
+      .rst_ni           (rst_no),
+      .drive_i          (drive_o),
+      .master_enable_i  (master_enable_o),
+      .readback_o       (readback),
+      .master_readback_o(master_readback)
   );
 
   // The driver's observation nets (its specification, "Observation points").
@@ -91,29 +99,43 @@ module glint_vital_harness
   logic                                 obs_protocol_violation;
   logic [    FRESH_W-1:0]               obs_fresh_count;
   logic                                 obs_expired;
+  logic                                 obs_expiry_stop;
+  logic [    FRAME_W-1:0]               obs_frame_count;
+  logic [NUM_OUTPUTS-1:0]               obs_slot;
+  logic                                 obs_master_slot;
   logic [NUM_OUTPUTS-1:0]               obs_readback_sync;
+  logic                                 obs_master_readback_sync;
   logic [NUM_OUTPUTS-1:0][SETTLE_W-1:0] obs_settle_count;
+  logic [   SETTLE_W-1:0]               obs_master_settle_count;
   logic [NUM_OUTPUTS-1:0]               obs_open_detect;
   logic [NUM_OUTPUTS-1:0]               obs_stuck_on_detect;
-  logic [NUM_OUTPUTS-1:0][ PHASE_W-1:0] obs_phase_count;
-  logic [    PHASE_W-1:0]               obs_master_phase_count;
+  logic                                 obs_master_open_detect;
+  logic                                 obs_master_stuck_on_detect;
   logic [NUM_OUTPUTS-1:0]               obs_run;
+  logic                                 obs_master_run;
   logic                                 obs_stop_all;
 
-  assign obs_cmd                = u_driver.cmd;
-  assign obs_sender_credits     = u_driver.sender_credits;
-  assign obs_flit_taken         = u_driver.flit_taken;
-  assign obs_protocol_violation = u_driver.protocol_violation;
-  assign obs_fresh_count        = u_driver.fresh_count;
-  assign obs_expired            = u_driver.expired;
-  assign obs_readback_sync      = u_driver.readback_sync;
-  assign obs_settle_count       = u_driver.settle_count;
-  assign obs_open_detect        = u_driver.open_detect;
-  assign obs_stuck_on_detect    = u_driver.stuck_on_detect;
-  assign obs_phase_count        = u_driver.phase_count;
-  assign obs_master_phase_count = u_driver.master_phase_count;
-  assign obs_run                = u_driver.run;
-  assign obs_stop_all           = u_driver.stop_all;
+  assign obs_cmd                    = u_driver.cmd;
+  assign obs_sender_credits         = u_driver.sender_credits;
+  assign obs_flit_taken             = u_driver.flit_taken;
+  assign obs_protocol_violation     = u_driver.protocol_violation;
+  assign obs_fresh_count            = u_driver.fresh_count;
+  assign obs_expired                = u_driver.expired;
+  assign obs_expiry_stop            = u_driver.expiry_stop;
+  assign obs_frame_count            = u_driver.frame_count;
+  assign obs_slot                   = u_driver.slot;
+  assign obs_master_slot            = u_driver.master_slot;
+  assign obs_readback_sync          = u_driver.readback_sync;
+  assign obs_master_readback_sync   = u_driver.master_readback_sync;
+  assign obs_settle_count           = u_driver.settle_count;
+  assign obs_master_settle_count    = u_driver.master_settle_count;
+  assign obs_open_detect            = u_driver.open_detect;
+  assign obs_stuck_on_detect        = u_driver.stuck_on_detect;
+  assign obs_master_open_detect     = u_driver.master_open_detect;
+  assign obs_master_stuck_on_detect = u_driver.master_stuck_on_detect;
+  assign obs_run                    = u_driver.run;
+  assign obs_master_run             = u_driver.master_run;
+  assign obs_stop_all               = u_driver.stop_all;
 
   glint_vital_monitor #(
       .NUM_OUTPUTS       (NUM_OUTPUTS),
@@ -122,34 +144,44 @@ module glint_vital_harness
       .REFRESH_CYCLES    (REFRESH_CYCLES),
       .SENDER_CREDITS    (SENDER_CREDITS)
   ) u_monitor (
-      .clk_i               (clk_o),
-      .rst_ni              (rst_no),
-      .cmd_valid_i         (cmd_valid_i),
-      .cmd_data_i          (cmd_data_i),
-      .healthy_i           (healthy_i),
-      .readback_i          (readback),
-      .cmd_credit_i        (cmd_credit_o),
-      .drive_i             (drive_o),
-      .master_enable_i     (master_enable_o),
-      .stale_i             (stale_o),
-      .open_fault_i        (open_fault_o),
-      .stuck_on_fault_i    (stuck_on_fault_o),
-      .protocol_fault_i    (protocol_fault_o),
-      .health_lost_i       (health_lost_o),
-      .cmd_i               (obs_cmd),
-      .sender_credits_i    (obs_sender_credits),
-      .flit_taken_i        (obs_flit_taken),
-      .protocol_violation_i(obs_protocol_violation),
-      .fresh_count_i       (obs_fresh_count),
-      .expired_i           (obs_expired),
-      .readback_sync_i     (obs_readback_sync),
-      .settle_count_i      (obs_settle_count),
-      .open_detect_i       (obs_open_detect),
-      .stuck_on_detect_i   (obs_stuck_on_detect),
-      .phase_count_i       (obs_phase_count),
-      .master_phase_count_i(obs_master_phase_count),
-      .run_i               (obs_run),
-      .stop_all_i          (obs_stop_all)
+      .clk_i                   (clk_o),
+      .rst_ni                  (rst_no),
+      .cmd_valid_i             (cmd_valid_i),
+      .cmd_data_i              (cmd_data_i),
+      .healthy_i               (healthy_i),
+      .readback_i              (readback),
+      .master_readback_i       (master_readback),
+      .cmd_credit_i            (cmd_credit_o),
+      .drive_i                 (drive_o),
+      .master_enable_i         (master_enable_o),
+      .stale_i                 (stale_o),
+      .open_fault_i            (open_fault_o),
+      .stuck_on_fault_i        (stuck_on_fault_o),
+      .master_open_fault_i     (master_open_fault_o),
+      .master_stuck_on_fault_i (master_stuck_on_fault_o),
+      .protocol_fault_i        (protocol_fault_o),
+      .health_lost_i           (health_lost_o),
+      .cmd_i                   (obs_cmd),
+      .sender_credits_i        (obs_sender_credits),
+      .flit_taken_i            (obs_flit_taken),
+      .protocol_violation_i    (obs_protocol_violation),
+      .fresh_count_i           (obs_fresh_count),
+      .expired_i               (obs_expired),
+      .expiry_stop_i           (obs_expiry_stop),
+      .frame_count_i           (obs_frame_count),
+      .slot_i                  (obs_slot),
+      .master_slot_i           (obs_master_slot),
+      .readback_sync_i         (obs_readback_sync),
+      .master_readback_sync_i  (obs_master_readback_sync),
+      .settle_count_i          (obs_settle_count),
+      .master_settle_count_i   (obs_master_settle_count),
+      .open_detect_i           (obs_open_detect),
+      .stuck_on_detect_i       (obs_stuck_on_detect),
+      .master_open_detect_i    (obs_master_open_detect),
+      .master_stuck_on_detect_i(obs_master_stuck_on_detect),
+      .run_i                   (obs_run),
+      .master_run_i            (obs_master_run),
+      .stop_all_i              (obs_stop_all)
   );
 
   // The bench's checker, handed to the monitor by start_bench at time 0.
@@ -278,8 +310,8 @@ module glint_vital_harness
   // The field of the benches' usual run: every circuit healthy, each with
   // its own latency, jitter on.
   function automatic void field_defaults();
-    for (int unsigned n = 0; n < NUM_OUTPUTS; n++) begin
-      u_field.set_latency(n, $urandom_range(field_latency_max(READBACK_CYCLES), 0));
+    for (int unsigned line = 0; line <= NUM_OUTPUTS; line++) begin
+      u_field.set_latency(line, $urandom_range(field_latency_max(READBACK_CYCLES), 0));
     end
     u_field.set_jitter(JITTER_PERCENT);
   endfunction
@@ -312,15 +344,18 @@ module glint_vital_harness
   function automatic void expect_no_flags(input string what);
     checks.check_count++;
     if (stale_o !== 1'b0 || protocol_fault_o !== 1'b0 || health_lost_o !== 1'b0 ||
-        open_fault_o !== '0 || stuck_on_fault_o !== '0) begin
+        open_fault_o !== '0 || stuck_on_fault_o !== '0 || master_open_fault_o !== 1'b0 ||
+        master_stuck_on_fault_o !== 1'b0) begin
       checks.report_error($sformatf(
-                          "%s: flags stale %b protocol %b health %b open %b stuck-on %b",
+                          "%s: flags stale %b protocol %b health %b open %b stuck-on %b master open %b master stuck-on %b",
                           what,
                           stale_o,
                           protocol_fault_o,
                           health_lost_o,
                           open_fault_o,
-                          stuck_on_fault_o
+                          stuck_on_fault_o,
+                          master_open_fault_o,
+                          master_stuck_on_fault_o
                           ));
     end
   endfunction

@@ -16,7 +16,7 @@ module glint_vital_monitor
     // give them.
     localparam int unsigned CREDIT_W           = vm_count_width(SENDER_CREDITS),
     localparam int unsigned FRESH_W            = vm_count_width(REFRESH_CYCLES),
-    localparam int unsigned PHASE_W            = vm_index_width(HALF_PERIOD_CYCLES),
+    localparam int unsigned FRAME_W            = vm_index_width(HALF_PERIOD_CYCLES),
     localparam int unsigned SETTLE_W           = vm_count_width(READBACK_CYCLES)
 ) (
     input logic                                 clk_i,
@@ -26,12 +26,15 @@ module glint_vital_monitor
     input logic [VM_CMD_BITS-1:0]               cmd_data_i,
     input logic                                 healthy_i,
     input logic [NUM_OUTPUTS-1:0]               readback_i,
+    input logic                                 master_readback_i,
     input logic                                 cmd_credit_i,
     input logic [NUM_OUTPUTS-1:0]               drive_i,
     input logic                                 master_enable_i,
     input logic                                 stale_i,
     input logic [NUM_OUTPUTS-1:0]               open_fault_i,
     input logic [NUM_OUTPUTS-1:0]               stuck_on_fault_i,
+    input logic                                 master_open_fault_i,
+    input logic                                 master_stuck_on_fault_i,
     input logic                                 protocol_fault_i,
     input logic                                 health_lost_i,
     // observation nets
@@ -41,13 +44,20 @@ module glint_vital_monitor
     input logic                                 protocol_violation_i,
     input logic [    FRESH_W-1:0]               fresh_count_i,
     input logic                                 expired_i,
+    input logic                                 expiry_stop_i,
+    input logic [    FRAME_W-1:0]               frame_count_i,
+    input logic [NUM_OUTPUTS-1:0]               slot_i,
+    input logic                                 master_slot_i,
     input logic [NUM_OUTPUTS-1:0]               readback_sync_i,
+    input logic                                 master_readback_sync_i,
     input logic [NUM_OUTPUTS-1:0][SETTLE_W-1:0] settle_count_i,
+    input logic [   SETTLE_W-1:0]               master_settle_count_i,
     input logic [NUM_OUTPUTS-1:0]               open_detect_i,
     input logic [NUM_OUTPUTS-1:0]               stuck_on_detect_i,
-    input logic [NUM_OUTPUTS-1:0][ PHASE_W-1:0] phase_count_i,
-    input logic [    PHASE_W-1:0]               master_phase_count_i,
+    input logic                                 master_open_detect_i,
+    input logic                                 master_stuck_on_detect_i,
     input logic [NUM_OUTPUTS-1:0]               run_i,
+    input logic                                 master_run_i,
     input logic                                 stop_all_i
 );
   // Set by the bench before the first clock edge.
@@ -72,6 +82,8 @@ module glint_vital_monitor
   int unsigned flits_since_reset;
   int unsigned first_open_detect[NUM_OUTPUTS];
   int unsigned first_stuck_on_detect[NUM_OUTPUTS];
+  int unsigned first_master_open_detect;
+  int unsigned first_master_stuck_on_detect;
   int unsigned first_violation;
   int unsigned first_health_low;
   int unsigned first_stop;
@@ -97,6 +109,8 @@ module glint_vital_monitor
     first_violation = NEVER;
     first_health_low = NEVER;
     first_stop = NEVER;
+    first_master_open_detect = NEVER;
+    first_master_stuck_on_detect = NEVER;
     was_expired = 1'b0;
     foreach (first_open_detect[n]) begin
       first_open_detect[n] = NEVER;
@@ -155,6 +169,9 @@ module glint_vital_monitor
     checks.check_bit("stale_o", stale_i, model.stale);
     check_vector("open_fault_o", widen(open_fault_i), model.open_fault);
     check_vector("stuck_on_fault_o", widen(stuck_on_fault_i), model.stuck_on_fault);
+    checks.check_bit("master_open_fault_o", master_open_fault_i, model.master_open_fault);
+    checks.check_bit("master_stuck_on_fault_o", master_stuck_on_fault_i,
+                     model.master_stuck_on_fault);
     checks.check_bit("protocol_fault_o", protocol_fault_i, model.protocol_fault);
     checks.check_bit("health_lost_o", health_lost_i, model.health_lost);
     check_vector("cmd", widen(cmd_i), model.cmd);
@@ -162,14 +179,20 @@ module glint_vital_monitor
     check_count("fresh_count", NEVER, 32'(fresh_count_i), model.fresh_count);
     checks.check_bit("expired", expired_i, model.expired);
     check_vector("readback_sync", widen(readback_sync_i), model.readback_sync);
-    check_count("master_phase_count", NEVER, 32'(master_phase_count_i), model.master_phase_count);
+    checks.check_bit("master_readback_sync", master_readback_sync_i, model.master_readback_sync);
+    check_count("frame_count", NEVER, 32'(frame_count_i), model.frame_count);
+    check_vector("slot", widen(slot_i), model.slot);
+    checks.check_bit("master_slot", master_slot_i, model.master_slot);
     for (int unsigned n = 0; n < NUM_OUTPUTS; n++) begin
-      check_count("phase_count", n, 32'(phase_count_i[n]), model.phase_count[n]);
       check_count("settle_count", n, 32'(settle_count_i[n]), model.settle_count[n]);
     end
+    check_count("master_settle_count", NEVER, 32'(master_settle_count_i),
+                model.master_settle_count);
     check_vector("open_detect", widen(open_detect_i), model.open_detect);
     check_vector("stuck_on_detect", widen(stuck_on_detect_i), model.stuck_on_detect);
-    check_vector("run", widen(run_i), model.run);
+    checks.check_bit("master_open_detect", master_open_detect_i, model.master_open_detect);
+    checks.check_bit("master_stuck_on_detect", master_stuck_on_detect_i,
+                     model.master_stuck_on_detect);
   endfunction
 
   // The nets that follow cmd_valid_i and healthy_i combinationally. In reset
@@ -179,6 +202,9 @@ module glint_vital_monitor
     checks.check_bit("flit_taken", flit_taken_i, model.flit_taken);
     checks.check_bit("protocol_violation", protocol_violation_i, model.protocol_violation);
     checks.check_bit("stop_all", stop_all_i, model.stop_all);
+    checks.check_bit("expiry_stop", expiry_stop_i, model.expiry_stop);
+    check_vector("run", widen(run_i), model.run);
+    checks.check_bit("master_run", master_run_i, model.master_run);
   endfunction
 
   function automatic void record_cycle();
@@ -201,6 +227,16 @@ module glint_vital_monitor
       end
       if (model.settle_count[n] == 0) edges_total++;
     end
+    if (model.master_open_detect && first_master_open_detect == NEVER) begin
+      first_master_open_detect = cycle;
+    end
+    if (model.master_stuck_on_detect && first_master_stuck_on_detect == NEVER) begin
+      first_master_stuck_on_detect = cycle;
+    end
+    if (model.master_settle_count == 0) edges_total++;
+    if (model.master_open_detect) count_event("master_open_detect");
+    if (model.master_stuck_on_detect) count_event("master_stuck_on_detect");
+    if (model.expiry_stop) count_event("expiry_stop");
     if (model.open_detect != '0) count_event("open_detect");
     if (model.stuck_on_detect != '0) count_event("stuck_on_detect");
     if (model.protocol_violation) count_event("protocol_violation");
@@ -243,7 +279,7 @@ module glint_vital_monitor
         compare_input_nets();
         record_cycle();
         model.step(cmd_valid_i === 1'b1, cmd_data_i, healthy_i === 1'b1, vm_outputs_t'(widen(
-                   readback_i)));
+                   readback_i)), master_readback_i === 1'b1);
         compared_cycles++;
         cycle++;
       end

@@ -21,6 +21,9 @@ module tb_glint_vital_system
   import glint_pkg::TRIP_WATCHDOG;
 
   localparam int unsigned PERIOD = 2 * HALF_PERIOD_CYCLES;
+  // The driver's slot frame: SC clocks between slots, output n's at
+  // (n + 1) x SC (its specification, "Slot frame").
+  localparam int unsigned SLOT_CYCLES = HALF_PERIOD_CYCLES / (NUM_OUTPUTS + 1);
   // The driver's sender is the solver's output port.
   localparam int unsigned SENDER_CREDITS = OUT_CREDITS;
   // The scan program: the point byte that sends it to the illegal opcode,
@@ -105,28 +108,31 @@ module tb_glint_vital_system
       .REFRESH_CYCLES    (REFRESH_CYCLES),
       .SENDER_CREDITS    (SENDER_CREDITS)
   ) u_harness (
-      .clk_o           (clk),
-      .rst_no          (rst_n),
-      .cmd_valid_i     (out_valid),
-      .cmd_data_i      (out_data),
-      .healthy_i       (healthy),
-      .cmd_credit_o    (out_credit),
-      .drive_o         (drive),
-      .master_enable_o (master_enable),
-      .stale_o         (stale),
-      // The per-output fault flags: the monitor and the harness's
-      // expect_no_flags check them, no system test reads them itself.
+      .clk_o                  (clk),
+      .rst_no                 (rst_n),
+      .cmd_valid_i            (out_valid),
+      .cmd_data_i             (out_data),
+      .healthy_i              (healthy),
+      .cmd_credit_o           (out_credit),
+      .drive_o                (drive),
+      .master_enable_o        (master_enable),
+      .stale_o                (stale),
+      // The per-output and master enable fault flags: the monitor and the
+      // harness's expect_no_flags check them, no system test reads them
+      // itself.
       /* verilator lint_off PINCONNECTEMPTY */
-      .open_fault_o    (),
-      .stuck_on_fault_o(),
+      .open_fault_o           (),
+      .stuck_on_fault_o       (),
+      .master_open_fault_o    (),
+      .master_stuck_on_fault_o(),
       /* verilator lint_on PINCONNECTEMPTY */
-      .protocol_fault_o(protocol_fault),
-      .health_lost_o   (health_lost)
+      .protocol_fault_o       (protocol_fault),
+      .health_lost_o          (health_lost)
   );
 
   // Counts, error messages and the pass rule; handed out by the harness first
   // thing at time 0.
-  glint_bench_checker       checks;
+  glint_bench_checker checks;
 
   // ---------------------------------------------------------------------------
   // The solver's command flits against the instruction-set model
@@ -136,13 +142,25 @@ module tb_glint_vital_system
   // "Observation points") and is given every input flit the sender puts on
   // the channel; a push retired in cycle c must show on out_valid_o in c+1
   // with the model's byte, and no flit may show otherwise.
-  glint_ref_model           isa_model;
-  bit                       solver_reset_pending;
-  bit                       push_expected;
-  bit                 [7:0] push_data;
-  int unsigned              flits_seen;  // since time 0
-  int unsigned              pushes_predicted;  // since time 0
-  int unsigned              last_out_cycle;  // since the latest reset release
+  //
+  // The monitor moves its cycle count on at the falling edge on which this
+  // process runs. The clocking block samples the count before that edge, so
+  // a flit is stamped with the number of its own cycle in any process order.
+  // The clocking block's variable is set by the block's own sampling, which
+  // the linter does not count as a driver.
+  /* verilator lint_off UNDRIVEN */
+  clocking monitor_cb @(negedge clk);
+    input cycle = u_harness.u_monitor.cycle;
+  endclocking
+  /* verilator lint_on UNDRIVEN */
+
+  glint_ref_model       isa_model;
+  bit                   solver_reset_pending;
+  bit                   push_expected;
+  bit             [7:0] push_data;
+  int unsigned          flits_seen;  // since time 0
+  int unsigned          pushes_predicted;  // since time 0
+  int unsigned          last_out_cycle;  // since the latest reset release
 
   // Bench process: read by the prediction process at once.
   /* verilator lint_off BLKSEQ */
@@ -160,7 +178,7 @@ module tb_glint_vital_system
     pushes_predicted = 0;
     last_out_cycle = NEVER;
     forever begin
-      @(negedge clk);
+      @(monitor_cb);
       if (checks == null) continue;
       if (rst_n !== 1'b1 || solver_reset_pending) begin
         isa_model.reset();
@@ -184,7 +202,7 @@ module tb_glint_vital_system
       end
       if (out_valid === 1'b1) begin
         flits_seen++;
-        last_out_cycle = u_harness.u_monitor.cycle;
+        last_out_cycle = monitor_cb.cycle;
       end
       push_expected = 1'b0;
       if (u_solver.retire === 1'b1) begin
@@ -549,6 +567,8 @@ module tb_glint_vital_system
     int unsigned last_flit;
     int unsigned flit_cycle;
     int unsigned master_edges;
+    int unsigned first_rise;
+    int unsigned last_rise;
     logic master_level;
     logic [NUM_OUTPUTS-1:0] command;
     u_harness.set_cycle_limit(100 * 80 + 2 * REFRESH_CYCLES + 4 * PERIOD + 4000);
@@ -568,9 +588,9 @@ module tb_glint_vital_system
     u_harness.expect_bit("expired in f + R + 1", u_harness.obs_expired, 1'b1);
     u_harness.tick();
     u_harness.expect_bit("stale_o in f + R + 2", stale, 1'b1);
-    u_harness.tick();
-    u_harness.expect_number("drive_o in f + R + 3", 32'(drive), 32'(0));
+    u_harness.expect_number("drive_o in f + R + 2", 32'(drive), 32'(0));
     master_edges = 0;
+    last_rise = 0;
     master_level = master_enable;
     repeat (PERIOD + 2) begin
       u_harness.tick();
@@ -579,8 +599,8 @@ module tb_glint_vital_system
       master_level = master_enable;
     end
     if (master_edges == 0) checks.report_error("the master enable stopped on the expiry");
-    // the next push that commands an output energizes it again, two clocks
-    // after its flit (a command of no output shows nothing)
+    // the next push that commands an output energizes it again, each output
+    // on its next slot (a command of no output shows nothing)
     feed_on = 1'b1;
     flit_cycle = NEVER;
     while (flit_cycle == NEVER &&
@@ -592,14 +612,31 @@ module tb_glint_vital_system
       end
     end
     u_harness.expect_bit("a command flit after the pause", flit_cycle != NEVER, 1'b1);
-    u_harness.tick();
-    u_harness.expect_number("drive_o one clock after the next flit", 32'(drive), 32'(0));
-    u_harness.tick();
-    u_harness.expect_number("drive_o two clocks after the next flit", 32'(drive), 32'(command));
+    // the start rule: the first rise in k + 2 + ((P_n - k - 1) mod HP)
+    for (int unsigned n = 0; n < NUM_OUTPUTS; n++) begin
+      if (command[n]) begin
+        first_rise = flit_cycle + 2 + ((n + 1) * SLOT_CYCLES + HALF_PERIOD_CYCLES -
+                                       (flit_cycle + 1) % HALF_PERIOD_CYCLES) % HALF_PERIOD_CYCLES;
+        if (first_rise > last_rise) last_rise = first_rise;
+      end
+    end
+    while (u_harness.now() < last_rise && u_harness.obs_cmd == command) begin
+      u_harness.tick();
+      for (int unsigned n = 0; n < NUM_OUTPUTS; n++) begin
+        first_rise = flit_cycle + 2 + ((n + 1) * SLOT_CYCLES + HALF_PERIOD_CYCLES -
+                                       (flit_cycle + 1) % HALF_PERIOD_CYCLES) % HALF_PERIOD_CYCLES;
+        if (command[n]) begin
+          u_harness.expect_bit($sformatf("drive_o[%0d] after the next flit, against its slot", n),
+                               drive[n], u_harness.now() >= first_rise);
+        end
+      end
+    end
     u_harness.expect_bit("stale_o stays high", stale, 1'b1);
     u_harness.expect_bit("fail_safe_o", fail_safe, 1'b0);
-    $display("sys_stale: last flit in %0d, expiry in %0d, drives off from %0d, next flit in %0d",
-             last_flit, last_flit + REFRESH_CYCLES + 1, last_flit + REFRESH_CYCLES + 3, flit_cycle);
+    $display(
+        "sys_stale: last flit in %0d, expiry in %0d, drives off from %0d, next flit in %0d, its outputs on their slots by %0d",
+        last_flit, last_flit + REFRESH_CYCLES + 1, last_flit + REFRESH_CYCLES + 2, flit_cycle,
+        last_rise);
   endtask
 
   task automatic t_sys_reset_in_operation();

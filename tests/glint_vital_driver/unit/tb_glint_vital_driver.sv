@@ -21,12 +21,24 @@ module tb_glint_vital_driver
   localparam logic [7:0] OUTPUT_MASK = 8'((32'h1 << NUM_OUTPUTS) - 1);
   localparam int unsigned UPPER_VALUES = 1 << (8 - NUM_OUTPUTS);
   localparam int unsigned WIDE_SENDER_CREDITS = 16;
-  localparam int unsigned PHASE_W = vm_index_width(HALF_PERIOD_CYCLES);
+  localparam int unsigned FRAME_W = vm_index_width(HALF_PERIOD_CYCLES);
+  // The slot frame of the specification: SC clocks between slots, the
+  // master enable's at 0 and output n's at (n + 1) x SC.
+  localparam int unsigned SLOT_CYCLES = HALF_PERIOD_CYCLES / (NUM_OUTPUTS + 1);
+  // The master enable's line in the field model.
+  localparam int unsigned MASTER_LINE = NUM_OUTPUTS;
+  // The longest wait from a flit to its output's first edge: HP + 1, within
+  // the specification's target of HP + 2.
+  localparam int unsigned START_LATENCY_TARGET = HALF_PERIOD_CYCLES + 2;
   localparam int unsigned SETTLE_W = vm_count_width(READBACK_CYCLES);
   localparam int unsigned FRESH_W = vm_count_width(REFRESH_CYCLES);
   // The longest wait for a flit to leave the sender.
   localparam int unsigned SEND_LIMIT = 64;
   localparam int unsigned QUIET_REFRESH_GAP = (REFRESH_CYCLES / 4 > 2) ? REFRESH_CYCLES / 4 : 2;
+  // The longest gap between the flits of a test that keeps its command
+  // fresh without the refresher: half the refresh limit (on the shortest
+  // builds the limit is shorter than a half period).
+  localparam int unsigned FRESH_GAP_MAX = REFRESH_CYCLES / 2;
 
   // ---------------------------------------------------------------------------
   // Clock, reset, senders and the driver's harness
@@ -58,6 +70,8 @@ module tb_glint_vital_driver
   logic                   stale;
   logic [NUM_OUTPUTS-1:0] open_fault;
   logic [NUM_OUTPUTS-1:0] stuck_on_fault;
+  logic                   master_open_fault;
+  logic                   master_stuck_on_fault;
   logic                   protocol_fault;
   logic                   health_lost;
 
@@ -93,19 +107,21 @@ module tb_glint_vital_driver
       .REFRESH_CYCLES    (REFRESH_CYCLES),
       .SENDER_CREDITS    (SENDER_CREDITS)
   ) u_harness (
-      .clk_o           (clk),
-      .rst_no          (rst_n),
-      .cmd_valid_i     (cmd_valid),
-      .cmd_data_i      (cmd_data),
-      .healthy_i       (healthy),
-      .cmd_credit_o    (cmd_credit),
-      .drive_o         (drive),
-      .master_enable_o (master_enable),
-      .stale_o         (stale),
-      .open_fault_o    (open_fault),
-      .stuck_on_fault_o(stuck_on_fault),
-      .protocol_fault_o(protocol_fault),
-      .health_lost_o   (health_lost)
+      .clk_o                  (clk),
+      .rst_no                 (rst_n),
+      .cmd_valid_i            (cmd_valid),
+      .cmd_data_i             (cmd_data),
+      .healthy_i              (healthy),
+      .cmd_credit_o           (cmd_credit),
+      .drive_o                (drive),
+      .master_enable_o        (master_enable),
+      .stale_o                (stale),
+      .open_fault_o           (open_fault),
+      .stuck_on_fault_o       (stuck_on_fault),
+      .master_open_fault_o    (master_open_fault),
+      .master_stuck_on_fault_o(master_stuck_on_fault),
+      .protocol_fault_o       (protocol_fault),
+      .health_lost_o          (health_lost)
   );
 
   // Counts, error messages and the pass rule; handed out by the harness first
@@ -125,8 +141,16 @@ module tb_glint_vital_driver
   always @(negedge rst_n) reset_seen = 1'b1;
   /* verilator lint_on BLKSEQ */
 
-  logic [NUM_OUTPUTS*2+3-1:0] sticky_flags;
-  assign sticky_flags = {stale, protocol_fault, health_lost, open_fault, stuck_on_fault};
+  logic [NUM_OUTPUTS*2+5-1:0] sticky_flags;
+  assign sticky_flags = {
+    stale,
+    protocol_fault,
+    health_lost,
+    master_open_fault,
+    master_stuck_on_fault,
+    open_fault,
+    stuck_on_fault
+  };
 
   a_credit_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -135,7 +159,8 @@ module tb_glint_vital_driver
 
   a_latched_stop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (health_lost || protocol_fault || stuck_on_fault != '0) |-> (drive == '0 && !master_enable))
+      (health_lost || protocol_fault || stuck_on_fault != '0 || master_open_fault ||
+       master_stuck_on_fault) |-> (drive == '0 && !master_enable))
   else checks.report_error("a drive or the master enable ran while a global flag was set");
 
   a_open_output_off :
@@ -177,10 +202,12 @@ module tb_glint_vital_driver
     previous_settle_q <= u_harness.obs_settle_count;
   end
 
-  assign cover_stop_latched = health_lost || protocol_fault || stuck_on_fault != '0;
+  assign cover_stop_latched = health_lost || protocol_fault || stuck_on_fault != '0 ||
+      master_open_fault || master_stuck_on_fault;
 
   for (genvar n = 0; n < NUM_OUTPUTS; n++) begin : g_cover
-    assign cover_phase_last[n] = u_harness.obs_phase_count[n] == PHASE_W'(HALF_PERIOD_CYCLES - 1);
+    // the last cycle before a slot edge: the output's slot strobe is high
+    assign cover_phase_last[n] = u_harness.obs_frame_count == FRAME_W'((n + 1) * SLOT_CYCLES);
     assign cover_window_closing[n] = u_harness.obs_settle_count[n] == SETTLE_W'(READBACK_CYCLES) &&
         previous_settle_q[n] == SETTLE_W'(READBACK_CYCLES - 1);
     assign cover_window_closed_before[n] =
@@ -291,6 +318,106 @@ module tb_glint_vital_driver
   cp_reset_with_fault :
   cover property (@(posedge clk) $changed(resets_with_fault));
 
+  // The slot frame, the master enable's readback and the wiring faults.
+  // Counted by the stagger watch: restarts whose rise came less than HP
+  // after a stop edge, and slot edges of two sources exactly SC apart.
+  int unsigned stagger_short_lows;
+  int unsigned stagger_adjacent_edges;
+  logic [NUM_OUTPUTS-1:0] cover_start_wait_max;
+  logic [NUM_OUTPUTS-1:0] cover_start_wait_min;
+  logic [NUM_OUTPUTS-1:0] cover_slot_now;
+  logic [   SETTLE_W-1:0] previous_master_settle_q;
+  logic [  NUM_OUTPUTS:0] cover_crossed;
+  logic [  NUM_OUTPUTS:0] cover_shorted;
+  logic [NUM_OUTPUTS-1:0] cover_master_shorted;
+  logic [  NUM_OUTPUTS:0] cover_stuck_on_any;
+  logic [  NUM_OUTPUTS:0] cover_open_any;
+
+  always_ff @(posedge clk) previous_master_settle_q <= u_harness.obs_master_settle_count;
+
+  for (genvar n = 0; n < NUM_OUTPUTS; n++) begin : g_cover_frame
+    localparam int unsigned POSITION = (n + 1) * SLOT_CYCLES;
+    assign cover_slot_now[n] = u_harness.obs_frame_count == FRAME_W'(POSITION);
+    // a flit that energizes an idle output in its slot's cycle waits HP + 1,
+    // in the cycle before its slot 2
+    assign cover_start_wait_max[n] = u_harness.obs_flit_taken && cmd_data[n] &&
+        !u_harness.obs_cmd[n] && cover_slot_now[n];
+    assign cover_start_wait_min[n] = u_harness.obs_flit_taken && cmd_data[n] &&
+        !u_harness.obs_cmd[n] && u_harness.obs_frame_count == FRAME_W'(POSITION - 1);
+  end
+
+  assign cover_crossed = u_harness.u_field.crossed_lines;
+  assign cover_shorted = u_harness.u_field.shorted_lines;
+  assign cover_master_shorted = u_harness.u_field.master_shorted_lines[NUM_OUTPUTS-1:0];
+  assign cover_stuck_on_any = {u_harness.obs_master_stuck_on_detect, u_harness.obs_stuck_on_detect};
+  assign cover_open_any = {u_harness.obs_master_open_detect, u_harness.obs_open_detect};
+
+  cp_start_wait_max :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_start_wait_max != '0);
+
+  cp_start_wait_min :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_start_wait_min != '0);
+
+  cp_all_sources_toggle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_harness.obs_run == '1 && master_enable && u_harness.obs_master_run);
+
+  cp_stop_edge_off_slot :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (drive & ~u_harness.obs_run & ~cover_slot_now) != '0);
+
+  cp_expiry_stop_running :
+  cover property (@(posedge clk) disable iff (!rst_n) u_harness.obs_expiry_stop && drive != '0);
+
+  cp_restart_short_low :
+  cover property (@(posedge clk) $changed(stagger_short_lows));
+
+  cp_slot_edges_adjacent :
+  cover property (@(posedge clk) $changed(stagger_adjacent_edges));
+
+  cp_master_readback_checked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_harness.obs_master_settle_count == SETTLE_W'(READBACK_CYCLES) &&
+      previous_master_settle_q == SETTLE_W'(READBACK_CYCLES - 1) &&
+      u_harness.obs_master_readback_sync == master_enable && master_enable);
+
+  cp_master_open_at_start :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_harness.obs_master_open_detect &&
+      u_harness.obs_frame_count == FRAME_W'(READBACK_CYCLES + 1));
+
+  cp_master_open_running :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_harness.obs_master_open_detect && drive != '0);
+
+  cp_master_stuck_on_after_fall :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_harness.obs_master_stuck_on_detect &&
+      previous_master_settle_q == SETTLE_W'(READBACK_CYCLES - 1));
+
+  cp_master_stuck_on_low_half :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_harness.obs_master_stuck_on_detect &&
+      previous_master_settle_q == SETTLE_W'(READBACK_CYCLES));
+
+  cp_crossed_stuck_on :
+  cover property (@(posedge clk) disable iff (!rst_n) (cover_crossed & cover_stuck_on_any) != '0);
+
+  cp_crossed_open_and_stuck_on :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (cover_crossed & cover_stuck_on_any) != '0 && (cover_crossed & cover_open_any) != '0);
+
+  cp_crossed_open_first :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (cover_crossed & cover_open_any) != '0 && cover_stuck_on_any == '0 && !cover_stop_latched);
+
+  cp_shorted_stuck_on :
+  cover property (@(posedge clk) disable iff (!rst_n) (cover_shorted & cover_stuck_on_any) != '0);
+
+  cp_short_to_master_stuck_on :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (cover_master_shorted & u_harness.obs_stuck_on_detect) != '0);
+
   // ---------------------------------------------------------------------------
   // Bench state, helpers
   // ---------------------------------------------------------------------------
@@ -310,10 +437,25 @@ module tb_glint_vital_driver
     return 8'(1) << index;
   endfunction
 
-  // The master enable's place in its period, 0 .. PERIOD - 1, from the model.
-  function automatic int unsigned master_position();
-    return u_harness.u_monitor.model.master_enable ? u_harness.u_monitor.model.master_phase_count :
-        HALF_PERIOD_CYCLES + u_harness.u_monitor.model.master_phase_count;
+  // The frame position of output index's slot; the master enable's is 0.
+  function automatic int unsigned slot_position(input int unsigned index);
+    return (index + 1) * SLOT_CYCLES;
+  endfunction
+
+  // The start rule of the specification: a flit in cycle k that energizes an
+  // output that does not run gives its first rise in
+  // k + 2 + ((P_n - k - 1) mod HP), frame_count being c mod HP in cycle c.
+  function automatic int unsigned start_edge(input int unsigned index,
+                                             input int unsigned flit_cycle);
+    return flit_cycle + 2 + (slot_position(index) + HALF_PERIOD_CYCLES -
+                             (flit_cycle + 1) % HALF_PERIOD_CYCLES) % HALF_PERIOD_CYCLES;
+  endfunction
+
+  // A source's slot edges fall in the cycles c with c mod HP = P + 1.
+  function automatic bit on_slot_edge(input int unsigned source, input int unsigned edge_cycle);
+    int unsigned position;
+    position = (source == MASTER_LINE) ? 0 : slot_position(source);
+    return edge_cycle != 0 && (edge_cycle - 1) % HALF_PERIOD_CYCLES == position;
   endfunction
 
   function automatic bit flags_clear();
@@ -564,6 +706,147 @@ module tb_glint_vital_driver
     end
   end
 
+  // Stagger watch, in every test: every edge of every drive and of the
+  // master enable. A rise falls on its source's slot (a slot edge); a fall
+  // falls on its slot or is a stop edge, which ends a high half early. Slot
+  // edges of two different sources are at least READBACK_CYCLES + 1 apart
+  // (the specification's separation; SC by the frame). Every high half that
+  // ends on a slot edge is exactly HP, every low half between slot edges a
+  // whole number of HP, exactly HP when the source ran throughout.
+  int unsigned stagger_slot_edges;
+  int unsigned stagger_stop_edges;
+  int unsigned stagger_exact_halves;
+  int unsigned stagger_min_separation;
+  int unsigned stagger_last_slot_edge[NUM_OUTPUTS+1];
+  int unsigned stagger_last_edge[NUM_OUTPUTS+1];
+  bit stagger_last_was_slot[NUM_OUTPUTS+1];
+  bit stagger_stopped[NUM_OUTPUTS+1];
+  logic stagger_level[NUM_OUTPUTS+1];
+
+  function automatic void stagger_clear();
+    foreach (stagger_last_edge[source]) begin
+      stagger_last_slot_edge[source] = NEVER;
+      stagger_last_edge[source] = NEVER;
+      stagger_last_was_slot[source] = 1'b0;
+      stagger_stopped[source] = 1'b0;
+      stagger_level[source] = 1'b0;
+    end
+  endfunction
+
+  function automatic string source_name(input int unsigned source);
+    return (source == MASTER_LINE) ? "master_enable_o" : $sformatf("drive_o[%0d]", source);
+  endfunction
+
+  function automatic void stagger_edge(input int unsigned source, input logic level,
+                                       input int unsigned edge_cycle);
+    bit slot_edge;
+    int unsigned length;
+    slot_edge = on_slot_edge(source, edge_cycle);
+    length = (stagger_last_edge[source] == NEVER) ? NEVER : edge_cycle - stagger_last_edge[source];
+    checks.check_count++;
+    if (level && !slot_edge) begin
+      checks.report_error($sformatf(
+                          "%s rose in cycle %0d, off its slot", source_name(source), edge_cycle));
+    end
+    if (slot_edge) begin
+      stagger_slot_edges++;
+      foreach (stagger_last_slot_edge[other]) begin
+        if (other != source && stagger_last_slot_edge[other] != NEVER) begin
+          int unsigned separation;
+          separation = edge_cycle - stagger_last_slot_edge[other];
+          if (separation < stagger_min_separation) stagger_min_separation = separation;
+          if (separation == SLOT_CYCLES) stagger_adjacent_edges++;
+          if (separation < READBACK_CYCLES + 1) begin
+            checks.report_error($sformatf(
+                                "%s edge in cycle %0d, %0d cycles after an edge of %s",
+                                source_name(
+                                    source
+                                ),
+                                edge_cycle,
+                                separation,
+                                source_name(
+                                    other
+                                )
+                                ));
+          end
+        end
+      end
+      stagger_last_slot_edge[source] = edge_cycle;
+      if (stagger_last_was_slot[source] && length != NEVER) begin
+        if (!level && length != HALF_PERIOD_CYCLES) begin
+          checks.report_error($sformatf(
+                              "%s: a high half of %0d cycles, expected %0d",
+                              source_name(
+                                  source
+                              ),
+                              length,
+                              HALF_PERIOD_CYCLES
+                              ));
+        end else if (level && (length % HALF_PERIOD_CYCLES != 0 ||
+                               (!stagger_stopped[source] && length != HALF_PERIOD_CYCLES))) begin
+          checks.report_error($sformatf(
+                              "%s: a low half of %0d cycles%s, expected %0d",
+                              source_name(
+                                  source
+                              ),
+                              length,
+                              stagger_stopped[source] ? " with a stop" : "",
+                              HALF_PERIOD_CYCLES
+                              ));
+        end else if (length == HALF_PERIOD_CYCLES) begin
+          stagger_exact_halves++;
+        end
+      end
+    end else begin
+      stagger_stop_edges++;
+    end
+    if (level && !stagger_last_was_slot[source] && length != NEVER &&
+        length < HALF_PERIOD_CYCLES) begin
+      stagger_short_lows++;
+    end
+    if (!slot_edge) begin
+      if (length != NEVER && length >= HALF_PERIOD_CYCLES) begin
+        checks.report_error(
+            $sformatf("%s: a stop edge %0d cycles after its rise", source_name(source), length));
+      end
+    end
+    stagger_last_edge[source] = edge_cycle;
+    stagger_last_was_slot[source] = slot_edge;
+    stagger_stopped[source] = 1'b0;
+  endfunction
+
+  // Bench process: the watch reads the cleared records at once.
+  /* verilator lint_off BLKSEQ */
+  always @(negedge rst_n) stagger_clear();
+  /* verilator lint_on BLKSEQ */
+
+  initial begin
+    stagger_slot_edges = 0;
+    stagger_short_lows = 0;
+    stagger_adjacent_edges = 0;
+    stagger_stop_edges = 0;
+    stagger_exact_halves = 0;
+    stagger_min_separation = NEVER;
+    stagger_clear();
+    forever begin
+      @(posedge clk);
+      #(DRIVE_DELAY + 1);
+      if (rst_n === 1'b1 && checks != null) begin
+        foreach (stagger_level[source]) begin
+          logic level;
+          level = (source == MASTER_LINE) ? master_enable : drive[source];
+          if (level !== stagger_level[source]) stagger_edge(source, level, u_harness.now());
+          stagger_level[source] = level;
+          // the source does not run in this cycle: a low half may run long
+          if (source == MASTER_LINE ? !u_harness.u_monitor.model.master_run :
+              !u_harness.u_monitor.model.run[source]) begin
+            stagger_stopped[source] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // ---- waits on the model ----
 
   // Output index is inside the readback window of an edge in this cycle.
@@ -617,7 +900,7 @@ module tb_glint_vital_driver
   task automatic energize_staggered(input logic [7:0] mask, input int unsigned max_gap);
     for (int unsigned n = 0; n < NUM_OUTPUTS; n++) begin
       if (mask[n]) begin
-        u_harness.tick($urandom_range(max_gap, 1));
+        u_harness.tick($urandom_range((max_gap < FRESH_GAP_MAX) ? max_gap : FRESH_GAP_MAX, 1));
         send_command(random_upper(current_cmd | output_bit(n)));
       end
     end
@@ -656,11 +939,16 @@ module tb_glint_vital_driver
     u_harness.expect_number("fresh_count in cycle 0", 32'(u_harness.obs_fresh_count), 32'(0));
     u_harness.expect_bit("expired in cycle 0", u_harness.obs_expired, 1'b0);
     u_harness.expect_outputs("readback_sync in cycle 0", u_harness.obs_readback_sync, '0);
-    u_harness.expect_number("master_phase_count in cycle 0", 32'(u_harness.obs_master_phase_count),
-                            32'(HALF_PERIOD_CYCLES - 1));
+    u_harness.expect_number("frame_count in cycle 0", 32'(u_harness.obs_frame_count), 32'(0));
+    u_harness.expect_bit("master_slot in cycle 0", u_harness.obs_master_slot, 1'b1);
+    u_harness.expect_outputs("slot in cycle 0", u_harness.obs_slot, '0);
+    u_harness.expect_bit("master_readback_sync in cycle 0", u_harness.obs_master_readback_sync,
+                         1'b0);
+    u_harness.expect_number("master_settle_count in cycle 0",
+                            32'(u_harness.obs_master_settle_count), 32'(READBACK_CYCLES));
+    u_harness.expect_bit("master_open_fault_o in cycle 0", master_open_fault, 1'b0);
+    u_harness.expect_bit("master_stuck_on_fault_o in cycle 0", master_stuck_on_fault, 1'b0);
     for (int unsigned n = 0; n < NUM_OUTPUTS; n++) begin
-      u_harness.expect_number($sformatf("phase_count[%0d] in cycle 0", n),
-                              32'(u_harness.obs_phase_count[n]), 32'(HALF_PERIOD_CYCLES - 1));
       u_harness.expect_number($sformatf("settle_count[%0d] in cycle 0", n),
                               32'(u_harness.obs_settle_count[n]), 32'(READBACK_CYCLES));
     end
@@ -680,6 +968,9 @@ module tb_glint_vital_driver
       u_harness.expect_bit($sformatf("stale_o in cycle %0d", u_harness.now()), stale,
                            u_harness.now() >= REFRESH_CYCLES + 1);
       u_harness.expect_outputs("drive_o with no command", drive, '0);
+      u_harness.expect_number($sformatf("frame_count in cycle %0d", u_harness.now()),
+                              32'(u_harness.obs_frame_count),
+                              32'(u_harness.now() % HALF_PERIOD_CYCLES));
     end
     $display("reset_values: master_enable_o high from cycle 1, stale_o from cycle %0d (%0d + 1)",
              REFRESH_CYCLES + 1, REFRESH_CYCLES);
@@ -799,7 +1090,7 @@ module tb_glint_vital_driver
         u_harness.field_defaults();
         send_command(random_upper(8'h01));
         // output 0 running and high, anywhere in a high half
-        wait_for_edge(0, 1'b1, PERIOD + 4);
+        wait_for_edge(0, 1'b1, PERIOD + HALF_PERIOD_CYCLES + 4);
         u_harness.tick($urandom_range(HALF_PERIOD_CYCLES - 3, 0));
         kept = random_upper(8'h01 | (8'($urandom) & OUTPUT_MASK));
         dropped = random_upper(~kept);
@@ -871,24 +1162,29 @@ module tb_glint_vital_driver
     end
   endtask
 
-  // A flit in k: drive high (energized) or low (de-energized) from k+2,
-  // against every phase of the other outputs; the unused bits do nothing.
+  // A flit in k that energizes an output: its drive low until its slot and
+  // high from k + 2 + ((P_n - k - 1) mod HP), 2 to HP + 1 clocks, against
+  // every frame position (all of them on a short frame); a flit that
+  // de-energizes it: low from k+2, also cutting a high half short; the unused
+  // bits do nothing. Prints the start and stop latencies.
   task automatic t_cmd_latency();
     int unsigned positions;
     int unsigned flit_cycle;
     int unsigned energized;
     int unsigned deenergized;
     int unsigned cut_short;
-    // the longest flit-to-drive-change seen, starts and stops of a high drive
-    int unsigned start_latency;
+    int unsigned start_min;
+    int unsigned start_max;
     int unsigned stop_latency;
+    int unsigned rise_cycle;
     logic high_before;
     logic [7:0] data;
-    positions = (HALF_PERIOD_CYCLES <= 16) ? PERIOD : 16;
-    start_latency = 0;
+    positions = (HALF_PERIOD_CYCLES <= 40) ? HALF_PERIOD_CYCLES : 18;
+    start_min = NEVER;
+    start_max = 0;
     stop_latency = 0;
     u_harness.set_cycle_limit(
-        NUM_OUTPUTS * positions * (3 * PERIOD + 40) + UPPER_VALUES * 8 + 4 * PERIOD + 2000);
+        NUM_OUTPUTS * positions * (4 * PERIOD + 40) + UPPER_VALUES * 8 + 4 * PERIOD + 2000);
     restart_refreshed();
     energize_staggered(OUTPUT_MASK, HALF_PERIOD_CYCLES);
     energized   = 0;
@@ -900,40 +1196,63 @@ module tb_glint_vital_driver
       for (int unsigned trial = 0; trial < positions; trial++) begin
         int unsigned position;
         int unsigned waited;
-        position = (HALF_PERIOD_CYCLES <= 16) ? trial : $urandom_range(PERIOD - 1, 0);
-        // the start lands on every place of the master's period, and so of
-        // the other outputs' periods
-        waited   = 0;
-        while (master_position() != position && waited < PERIOD + 1) begin
+        // the frame position of the flit: each one on a short frame; else
+        // the two ends of the wait (the slot in the flit's cycle, HP + 1,
+        // and in the next, 2) and random ones
+        if (HALF_PERIOD_CYCLES <= 40) position = trial;
+        else if (trial == 0) position = slot_position(n);
+        else if (trial == 1)
+          position = (slot_position(n) + HALF_PERIOD_CYCLES - 1) % HALF_PERIOD_CYCLES;
+        else position = $urandom_range(HALF_PERIOD_CYCLES - 1, 0);
+        // the flit is sent in the cycle after the one it is queued in
+        // and leaves only from an idle sender that holds a credit
+        waited = 0;
+        while ((u_harness.u_monitor.model.frame_count != (position + HALF_PERIOD_CYCLES - 1) %
+                HALF_PERIOD_CYCLES || sender_queued() != 0 ||
+                u_sender.credits_q + int'(cmd_credit) == 0) && waited < 8 * HALF_PERIOD_CYCLES) begin
           u_harness.tick();
           waited++;
         end
         data = random_upper(current_cmd | output_bit(n));
         send_flit(data, flit_cycle);
-        u_harness.tick();
-        u_harness.expect_bit($sformatf("drive_o[%0d] in k+1 of its start", n), drive[n], 1'b0);
-        if (drive[n] === 1'b1 && start_latency < 1) start_latency = 1;
-        u_harness.tick();
-        u_harness.expect_number("cycle k+2 of a start", 32'(u_harness.now()), 32'(flit_cycle + 2));
-        u_harness.expect_bit($sformatf("drive_o[%0d] in k+2 of its start", n), drive[n], 1'b1);
-        if (drive[n] === 1'b1 && start_latency < 2) start_latency = 2;
-        if (drive[n] !== 1'b1) start_latency = NEVER;
+        rise_cycle = start_edge(n, flit_cycle);
+        while (u_harness.now() < rise_cycle) begin
+          u_harness.tick();
+          if (u_harness.now() < rise_cycle && drive[n] !== 1'b0) begin
+            checks.report_error($sformatf(
+                                "drive_o[%0d] high in cycle %0d, before its first slot edge in %0d",
+                                n,
+                                u_harness.now(),
+                                rise_cycle
+                                ));
+          end
+        end
+        u_harness.expect_bit($sformatf("drive_o[%0d] in its first slot edge cycle", n), drive[n],
+                             1'b1);
+        if (drive[n] === 1'b1) begin
+          if (rise_cycle - flit_cycle < start_min) start_min = rise_cycle - flit_cycle;
+          if (rise_cycle - flit_cycle > start_max) start_max = rise_cycle - flit_cycle;
+        end
+        if (rise_cycle - flit_cycle > START_LATENCY_TARGET) begin
+          checks.report_error($sformatf(
+                              "start latency %0d above the target %0d",
+                              rise_cycle - flit_cycle,
+                              START_LATENCY_TARGET
+                              ));
+        end
         energized++;
         if (trial % 2 == 0) begin
           u_harness.tick($urandom_range(PERIOD, 1));
         end else begin
           // stop inside a high half, cutting it short
-          wait_for_edge(n, 1'b1, PERIOD + 4);
+          if (drive[n] !== 1'b1) wait_for_edge(n, 1'b1, PERIOD + HALF_PERIOD_CYCLES + 4);
           u_harness.tick($urandom_range(HALF_PERIOD_CYCLES - 2, 0) / 2);
         end
         data = random_upper(current_cmd & ~output_bit(n));
         send_flit(data, flit_cycle);
         u_harness.tick();
         high_before = drive[n];
-        if (drive[n] === 1'b1 &&
-            u_harness.u_monitor.model.phase_count[n] != HALF_PERIOD_CYCLES - 1) begin
-          cut_short++;
-        end
+        if (drive[n] === 1'b1 && !on_slot_edge(n, flit_cycle + 2)) cut_short++;
         u_harness.tick();
         u_harness.expect_bit($sformatf("drive_o[%0d] in k+2 of its stop", n), drive[n], 1'b0);
         if (high_before === 1'b1 && drive[n] === 1'b0 && stop_latency < 2) stop_latency = 2;
@@ -956,11 +1275,19 @@ module tb_glint_vital_driver
     end
     u_harness.expect_no_flags("after the command changes");
     if (cut_short == 0) checks.report_error("no stop cut a high half short");
+    if (start_min != 2 || start_max != HALF_PERIOD_CYCLES + 1) begin
+      checks.report_error($sformatf(
+                          "start latencies %0d .. %0d measured, the frame's ends 2 .. %0d not both reached",
+                          start_min,
+                          start_max,
+                          HALF_PERIOD_CYCLES + 1
+                          ));
+    end
     $display(
-        "cmd_latency: flit to drive change measured %0d clocks on a start, %0d on a stop of a high drive (target at most 2)",
-        start_latency, stop_latency);
+        "cmd_latency: flit to first edge measured %0d .. %0d clocks on a start (target at most %0d = HP + 2), %0d on a stop of a high drive (target at most 2)",
+        start_min, start_max, START_LATENCY_TARGET, stop_latency);
     $display(
-        "cmd_latency: %0d starts and %0d stops, each changing the drive 2 clocks after its flit (%0d cutting a high half short); %0d values of the unused bits",
+        "cmd_latency: %0d starts, each on its slot as the start rule gives, and %0d stops, each 2 clocks after its flit (%0d cutting a high half short); %0d values of the unused bits",
         energized, deenergized, cut_short, UPPER_VALUES);
   endtask
 
@@ -975,13 +1302,17 @@ module tb_glint_vital_driver
     int unsigned gap_max;
     logic [7:0] data;
     gap_max = (HALF_PERIOD_CYCLES / 2 > 1) ? HALF_PERIOD_CYCLES / 2 : 1;
+    if (gap_max > FRESH_GAP_MAX) gap_max = FRESH_GAP_MAX;
     u_harness.set_cycle_limit(NUM_FLITS * (gap_max + 8) + 200);
     restart();
     set_gaps(0, 0);
+    // the refresher repeats the bench's command, invisible on the drives
+    refresh_gap = QUIET_REFRESH_GAP;
+    refresh_on  = 1'b1;
     foreach (phase_start[n]) phase_start[n] = NEVER;
     phase_watch_on = 1'b1;
     send_flit(random_upper(8'h01), flit_cycle);
-    phase_start[0] = flit_cycle + 2;
+    phase_start[0] = start_edge(0, flit_cycle);
     same_byte = 0;
     new_output = 0;
     other_bits = 0;
@@ -995,7 +1326,7 @@ module tb_glint_vital_driver
       if (idle_output != NEVER && chance(30)) begin
         data = random_upper(current_cmd | output_bit(idle_output));
         send_flit(data, flit_cycle);
-        phase_start[idle_output] = flit_cycle + 2;
+        phase_start[idle_output] = start_edge(idle_output, flit_cycle);
         new_output++;
       end else if (chance(50)) begin
         data = current_cmd;
@@ -1007,7 +1338,7 @@ module tb_glint_vital_driver
         other_bits++;
       end
     end
-    u_harness.tick(PERIOD);
+    u_harness.tick(PERIOD + HALF_PERIOD_CYCLES);
     phase_watch_on = 1'b0;
     u_harness.expect_no_flags("after the re-commands");
     if (same_byte == 0) checks.report_error("no re-command with the same byte");
@@ -1064,12 +1395,14 @@ module tb_glint_vital_driver
       latencies = '{0, 1, (READBACK_CYCLES - 3) / 2, READBACK_CYCLES - 3};
     end
     edge_target = TOTAL_EDGES / latencies.size();
-    gap_max = (HALF_PERIOD_CYCLES < 40) ? HALF_PERIOD_CYCLES : 40;
-    u_harness.set_cycle_limit(TOTAL_EDGES * (gap_max + 4) + latencies.size() * 100);
+    // A command is held long enough for its outputs to reach their slots
+    // (up to HP + 1 clocks) in most cases; the refresher keeps it fresh.
+    gap_max = (PERIOD < 200) ? PERIOD : 200;
+    u_harness.set_cycle_limit(
+        TOTAL_EDGES * (gap_max + 4 + 2 * PERIOD / (NUM_OUTPUTS + 1)) + latencies.size() * 100);
     edges_seen = 0;
     foreach (latencies[i]) begin
-      restart();
-      set_gaps(0, 0);
+      restart_refreshed();
       u_harness.u_field.set_all_latencies(latencies[i]);
       u_harness.u_field.set_jitter(JITTER_PERCENT);
       edges_before = u_harness.u_monitor.edges_total;
@@ -1135,12 +1468,12 @@ module tb_glint_vital_driver
       restart_exact_field();
       u_harness.u_field.late_edge(n, 1'b1, READBACK_CYCLES);
       send_flit(random_upper(output_bit(n)), flit_cycle);
-      expect_lag_passes(n, flit_cycle + 2, 1'b1);
+      expect_lag_passes(n, start_edge(n, flit_cycle), 1'b1);
       u_harness.u_field.late_edge(n, 1'b0, READBACK_CYCLES);
-      wait_edge(n, 1'b0, PERIOD, edge_cycle);
+      wait_edge(n, 1'b0, PERIOD + HALF_PERIOD_CYCLES, edge_cycle);
       expect_lag_passes(n, edge_cycle, 1'b0);
       u_harness.u_field.late_edge(n, 1'b1, READBACK_CYCLES);
-      wait_edge(n, 1'b1, PERIOD, edge_cycle);
+      wait_edge(n, 1'b1, PERIOD + HALF_PERIOD_CYCLES, edge_cycle);
       expect_lag_passes(n, edge_cycle, 1'b1);
       u_harness.u_field.late_edge(n, 1'b0, READBACK_CYCLES);
       send_flit(random_upper(8'h00), flit_cycle);
@@ -1154,10 +1487,10 @@ module tb_glint_vital_driver
       if (n % 2 == 0) begin
         u_harness.u_field.late_edge(n, 1'b1, READBACK_CYCLES + 1);
         send_flit(random_upper(output_bit(n)), flit_cycle);
-        edge_cycle = flit_cycle + 2;
+        edge_cycle = start_edge(n, flit_cycle);
       end else begin
         send_flit(random_upper(output_bit(n)), flit_cycle);
-        u_harness.wait_cycle(flit_cycle + 3);
+        u_harness.wait_cycle(start_edge(n, flit_cycle) + 1);
         u_harness.u_field.late_edge(n, 1'b1, READBACK_CYCLES + 1);
         wait_edge(n, 1'b1, 2 * PERIOD, edge_cycle);
       end
@@ -1176,11 +1509,11 @@ module tb_glint_vital_driver
       restart_exact_field();
       send_flit(random_upper(output_bit(n)), flit_cycle);
       if (n % 2 == 0) begin
-        u_harness.wait_cycle(flit_cycle + 2);
+        u_harness.wait_cycle(start_edge(n, flit_cycle));
         u_harness.u_field.late_edge(n, 1'b0, READBACK_CYCLES + 1);
-        wait_edge(n, 1'b0, PERIOD, edge_cycle);
+        wait_edge(n, 1'b0, PERIOD + HALF_PERIOD_CYCLES, edge_cycle);
       end else begin
-        u_harness.wait_cycle(flit_cycle + 2);
+        u_harness.wait_cycle(start_edge(n, flit_cycle));
         u_harness.u_field.late_edge(n, 1'b0, READBACK_CYCLES + 1);
         send_flit(random_upper(8'h00), flit_cycle);
         u_harness.tick(2);
@@ -1251,7 +1584,7 @@ module tb_glint_vital_driver
         0: begin
           case_name = "open in the window of a rise";
           send_flit(random_upper(current_cmd | output_bit(index)), flit_cycle);
-          edge_cycle = flit_cycle + 2;
+          edge_cycle = start_edge(index, flit_cycle);
           u_harness.wait_cycle(edge_cycle + $urandom_range(READBACK_CYCLES - 2, 0));
           u_harness.u_field.inject(index, FIELD_OPEN);
           expected = edge_cycle + READBACK_CYCLES;
@@ -1259,7 +1592,7 @@ module tb_glint_vital_driver
         1: begin
           case_name = "open after the window in a high half";
           send_flit(random_upper(current_cmd | output_bit(index)), flit_cycle);
-          edge_cycle = flit_cycle + 2;
+          edge_cycle = start_edge(index, flit_cycle);
           if (READBACK_CYCLES + 2 <= HALF_PERIOD_CYCLES - 1) begin
             inject_cycle = edge_cycle + $urandom_range(HALF_PERIOD_CYCLES - 3, READBACK_CYCLES - 1);
           end else begin
@@ -1274,7 +1607,7 @@ module tb_glint_vital_driver
         2: begin
           case_name = "open in a low half";
           send_flit(random_upper(current_cmd | output_bit(index)), flit_cycle);
-          wait_edge(index, 1'b0, PERIOD, edge_cycle);
+          wait_edge(index, 1'b0, PERIOD + HALF_PERIOD_CYCLES, edge_cycle);
           u_harness.wait_cycle(edge_cycle + $urandom_range(HALF_PERIOD_CYCLES - 1, 0));
           u_harness.u_field.inject(index, FIELD_OPEN);
           expected = edge_cycle + HALF_PERIOD_CYCLES + READBACK_CYCLES;
@@ -1285,7 +1618,7 @@ module tb_glint_vital_driver
           u_harness.tick($urandom_range(HALF_PERIOD_CYCLES, 1));
           u_harness.expect_bit("open_fault_o of an idle open output", open_fault[index], 1'b0);
           send_flit(random_upper(current_cmd | output_bit(index)), flit_cycle);
-          expected = flit_cycle + 2 + READBACK_CYCLES;
+          expected = start_edge(index, flit_cycle) + READBACK_CYCLES;
         end
       endcase
       expect_open_effects(index, expected, case_name);
@@ -1305,13 +1638,13 @@ module tb_glint_vital_driver
       index = $urandom_range(NUM_OUTPUTS - 1, 0);
       energize_staggered(OUTPUT_MASK & ~output_bit(index), HALF_PERIOD_CYCLES);
       send_flit(random_upper(current_cmd | output_bit(index)), flit_cycle);
-      edge_cycle = flit_cycle + 2;
+      edge_cycle = start_edge(index, flit_cycle);
       if (trial == 0) begin
         // in a high half, after its window: the fall still reads back
         u_harness.wait_cycle(edge_cycle + $urandom_range(HALF_PERIOD_CYCLES - 1, READBACK_CYCLES));
         expected = edge_cycle + PERIOD + READBACK_CYCLES;
       end else begin
-        wait_edge(index, 1'b0, PERIOD, edge_cycle);
+        wait_edge(index, 1'b0, PERIOD + HALF_PERIOD_CYCLES, edge_cycle);
         u_harness.tick($urandom_range(HALF_PERIOD_CYCLES - 1, 0));
         expected = edge_cycle + HALF_PERIOD_CYCLES + READBACK_CYCLES;
       end
@@ -1332,7 +1665,7 @@ module tb_glint_vital_driver
     index = $urandom_range(NUM_OUTPUTS - 1, 0);
     energize_staggered(OUTPUT_MASK & ~output_bit(index), HALF_PERIOD_CYCLES);
     send_command(random_upper(current_cmd | output_bit(index)));
-    wait_edge(index, 1'b0, PERIOD, edge_cycle);
+    wait_edge(index, 1'b0, PERIOD + HALF_PERIOD_CYCLES, edge_cycle);
     u_harness.tick($urandom_range(HALF_PERIOD_CYCLES - 1, 0));
     u_harness.u_field.inject(index, FIELD_MISSING_PULSE);
     expected = edge_cycle + HALF_PERIOD_CYCLES + READBACK_CYCLES;
@@ -1432,10 +1765,10 @@ module tb_glint_vital_driver
     u_harness.u_field.set_jitter(0);
     victim = (index + 1) % NUM_OUTPUTS;
     send_command(random_upper(output_bit(index)));
-    wait_edge(index, 1'b0, PERIOD, edge_cycle);
+    wait_edge(index, 1'b0, PERIOD + HALF_PERIOD_CYCLES, edge_cycle);
     u_harness.wait_cycle(edge_cycle + field_latency_max(READBACK_CYCLES) + 1);
     u_harness.u_field.inject(victim, FIELD_CROSSED, index);
-    wait_edge(index, 1'b1, PERIOD, edge_cycle);
+    wait_edge(index, 1'b1, PERIOD + HALF_PERIOD_CYCLES, edge_cycle);
     expect_stuck_on_effects(victim, edge_cycle + u_harness.u_field.latency[victim] + 2,
                             "idle readback crossed with a running output");
     $display(
@@ -1505,7 +1838,7 @@ module tb_glint_vital_driver
     int unsigned latency_max;
     int unsigned stop_latency;
     int unsigned trials;
-    u_harness.set_cycle_limit((PERIOD + 1) * (PERIOD + 3 * HALF_PERIOD_CYCLES + 40));
+    u_harness.set_cycle_limit((PERIOD + 1) * (PERIOD + 4 * HALF_PERIOD_CYCLES + 40));
     latency_max = 0;
     trials = 0;
     // position -1 is the cycle before output 0's first rise
@@ -1514,10 +1847,10 @@ module tb_glint_vital_driver
       set_gaps(0, 0);
       u_harness.u_field.set_jitter(0);
       send_flit(random_upper(8'h01), flit_cycle);
-      start_cycle  = flit_cycle + 2;
+      start_cycle  = start_edge(0, flit_cycle);
       health_cycle = int'(start_cycle) + position;
-      // a flit energizing output 1 in h-1, so that h is the cycle before its
-      // first rise, or a flit in h itself
+      // a flit energizing output 1 in h-1, so that output 1 runs and waits
+      // for its slot in h, or a flit in h itself
       if (position % 2 == 0 && (SENDER_CREDITS > 1 || health_cycle >= flit_cycle + 3)) begin
         flit_at(health_cycle - 1, random_upper(8'h03));
       end else if (health_cycle >= flit_cycle + 2 - (SENDER_CREDITS > 1 ? 1 : 0)) begin
@@ -1564,8 +1897,8 @@ module tb_glint_vital_driver
     u_harness.tick();
     u_harness.expect_bit("stale_o in REFRESH_CYCLES + 1", stale, 1'b1);
     u_harness.expect_bit("stop_all after an expiry", u_harness.obs_stop_all, 1'b0);
-    // after a flit in f: expiry in f + R + 1, stale_o in f + R + 2, drives
-    // low from f + R + 3, the master enable going on
+    // after a flit in f: expiry in f + R + 1 with the expiry stop, stale_o
+    // and every drive low in f + R + 2, the master enable going on
     restart();
     set_gaps(0, 0);
     first_cmd = random_upper(OUTPUT_MASK);
@@ -1579,11 +1912,14 @@ module tb_glint_vital_driver
     u_harness.expect_outputs("cmd in the expiry cycle", u_harness.obs_cmd,
                              first_cmd[NUM_OUTPUTS-1:0]);
     u_harness.expect_bit("stale_o in the expiry cycle", stale, 1'b0);
+    u_harness.expect_bit("expiry_stop in the expiry cycle", u_harness.obs_expiry_stop, 1'b1);
+    u_harness.expect_outputs("run in the expiry cycle", u_harness.obs_run, '0);
     u_harness.tick();
     u_harness.expect_outputs("cmd in f + R + 2", u_harness.obs_cmd, '0);
     u_harness.expect_bit("stale_o in f + R + 2", stale, 1'b1);
-    u_harness.tick();
-    u_harness.expect_outputs("drive_o in f + R + 3", drive, '0);
+    u_harness.expect_outputs("drive_o in f + R + 2", drive, '0);
+    // expired and no flit taken: the expiry stop holds while the count does
+    u_harness.expect_bit("expiry_stop in f + R + 2", u_harness.obs_expiry_stop, 1'b1);
     repeat (PERIOD + 1) begin
       u_harness.tick();
       u_harness.expect_outputs("drive_o after the expiry", drive, '0);
@@ -1614,6 +1950,7 @@ module tb_glint_vital_driver
     flit_at(2, first_cmd);
     flit_at(2 + REFRESH_CYCLES + 1, second_cmd);
     u_harness.expect_bit("expired with the late flit", u_harness.obs_expired, 1'b1);
+    u_harness.expect_bit("expiry_stop with the late flit", u_harness.obs_expiry_stop, 1'b0);
     u_harness.tick();
     u_harness.expect_outputs("cmd after the late flit", u_harness.obs_cmd,
                              second_cmd[NUM_OUTPUTS-1:0]);
@@ -1625,8 +1962,8 @@ module tb_glint_vital_driver
                              second_cmd[NUM_OUTPUTS-1:0]);
     u_harness.expect_event("expiry");
     $display(
-        "freshness_expiry: expiry in cycle %0d from reset and in f + %0d after a flit; prevented by a flit in f + %0d; a flit in the expiry cycle applied",
-        REFRESH_CYCLES, REFRESH_CYCLES + 1, REFRESH_CYCLES);
+        "freshness_expiry: expiry in cycle %0d from reset and in f + %0d after a flit, drives off in f + %0d (1 clock after the expiry cycle); prevented by a flit in f + %0d; a flit in the expiry cycle applied",
+        REFRESH_CYCLES, REFRESH_CYCLES + 1, REFRESH_CYCLES + 2, REFRESH_CYCLES);
   endtask
 
   task automatic t_freshness_recovery();
@@ -1639,25 +1976,26 @@ module tb_glint_vital_driver
     data = random_upper(OUTPUT_MASK);
     send_flit(data, flit_cycle);
     for (int unsigned expiry_index = 0; expiry_index < 2; expiry_index++) begin
-      u_harness.wait_cycle(flit_cycle + REFRESH_CYCLES + 3);
+      u_harness.wait_cycle(flit_cycle + REFRESH_CYCLES + 2);
       u_harness.expect_outputs("drive_o after the expiry", drive, '0);
       u_harness.expect_bit("stale_o after the expiry", stale, 1'b1);
       u_harness.tick($urandom_range(PERIOD, 1));
-      // the next flit energizes in k+2 with a phase of its own
+      // the next flit energizes each output on its next slot
       send_flit(data, flit_cycle);
-      foreach (phase_start[n]) phase_start[n] = data[n] ? flit_cycle + 2 : NEVER;
+      foreach (phase_start[n]) phase_start[n] = data[n] ? start_edge(n, flit_cycle) : NEVER;
       phase_watch_on = 1'b1;
       u_harness.tick();
       u_harness.expect_outputs("drive_o in k+1 after the expiry", drive, '0);
-      u_harness.tick();
-      u_harness.expect_outputs("drive_o in k+2 after the expiry", drive, data[NUM_OUTPUTS-1:0]);
-      u_harness.tick(PERIOD);
+      // while the command is fresh: it expires again R + 1 after its flit
+      u_harness.tick(
+          (PERIOD + HALF_PERIOD_CYCLES < REFRESH_CYCLES) ? PERIOD + HALF_PERIOD_CYCLES :
+                     REFRESH_CYCLES - 1);
       phase_watch_on = 1'b0;
       u_harness.expect_bit("stale_o stays high", stale, 1'b1);
     end
     u_harness.expect_bit("stop_all", u_harness.obs_stop_all, 1'b0);
     $display(
-        "freshness_recovery: two expiries, each cured by the next flit in k+2, stale_o sticky");
+        "freshness_recovery: two expiries, each cured by the next flit, every output on its next slot, stale_o sticky");
   endtask
 
   // After each kind of stop the receiver goes on taking, loading and
@@ -1671,8 +2009,7 @@ module tb_glint_vital_driver
     u_harness.set_cycle_limit(causes * (6 * PERIOD + NUM_FLITS * 8 + 300));
     for (int unsigned cause = 0; cause < causes; cause++) begin
       string what;
-      restart();
-      set_gaps(0, 0);
+      restart_refreshed();
       index = $urandom_range(NUM_OUTPUTS - 1, 0);
       energize_staggered(OUTPUT_MASK, HALF_PERIOD_CYCLES / 2 + 1);
       u_harness.tick(READBACK_CYCLES + 2);
@@ -1742,7 +2079,9 @@ module tb_glint_vital_driver
       situation = reset_index % NUM_SITUATIONS;
       set_gaps(0, $urandom_range(3, 0));
       index = $urandom_range(NUM_OUTPUTS - 1, 0);
-      energize_staggered(OUTPUT_MASK & 8'($urandom | 1), HALF_PERIOD_CYCLES / 2 + 1);
+      // output index among them, so that its windows come
+      energize_staggered(OUTPUT_MASK & (8'($urandom) | output_bit(index)),
+                         HALF_PERIOD_CYCLES / 2 + 1);
       case (situation)
         0: begin
           // outputs running, at a random place
@@ -1750,7 +2089,10 @@ module tb_glint_vital_driver
           if (drive != '0 || u_harness.obs_run != '0) landed[situation]++;
         end
         1: begin
-          // inside the readback window of an edge
+          // inside the readback window of an edge; the refresher keeps the
+          // command fresh until the output's slot comes
+          refresh_gap = QUIET_REFRESH_GAP;
+          refresh_on = 1'b1;
           waited = 0;
           while (!in_window(
               index
@@ -1839,17 +2181,471 @@ module tb_glint_vital_driver
         NUM_RESETS, landed[0], landed[1], landed[2], landed[3], landed[4]);
   endtask
 
+  // ---- wiring faults and the master enable's readback ----
+
+  // A fault verdict on any readback in this cycle, from the driver's nets.
+  function automatic bit any_detect();
+    return u_harness.obs_open_detect != '0 || u_harness.obs_stuck_on_detect != '0 ||
+        u_harness.obs_master_open_detect === 1'b1 || u_harness.obs_master_stuck_on_detect === 1'b1;
+  endfunction
+
+  function automatic string verdicts();
+    return $sformatf(
+        "open_detect %b stuck_on_detect %b master_open_detect %b master_stuck_on_detect %b",
+        u_harness.obs_open_detect,
+        u_harness.obs_stuck_on_detect,
+        u_harness.obs_master_open_detect,
+        u_harness.obs_master_stuck_on_detect
+    );
+  endfunction
+
+  // Moves on to cycle target; a fault verdict before it is an error.
+  task automatic quiet_until(input int unsigned target, input string what);
+    if (u_harness.now() > target) begin
+      checks.report_error(
+          $sformatf("bench: %s: cycle %0d wanted, already in %0d", what, target, u_harness.now()));
+    end
+    while (u_harness.now() < target) begin
+      checks.check_count++;
+      if (any_detect()) begin
+        checks.report_error(
+            $sformatf(
+            "%s: %s in cycle %0d, before cycle %0d", what, verdicts(), u_harness.now(), target));
+      end
+      u_harness.tick();
+    end
+  endtask
+
+  // The flags other than those named stay low, every drive and the master
+  // enable low, for a period after a global fault.
+  task automatic expect_global_stop_held(input string what);
+    repeat (PERIOD + 2) begin
+      u_harness.tick();
+      expect_stopped_after(what, 0, 0);
+    end
+  endtask
+
+  // One field for a wiring test: every line L cycles late, no jitter, so
+  // that each lag is exactly L + 2.
+  task automatic restart_wiring(input int unsigned latency);
+    restart_refreshed();
+    u_harness.u_field.set_all_latencies(latency);
+    u_harness.u_field.set_jitter(0);
+  endtask
+
+  // A lag of the wiring tests: the longest healthy one, READBACK_CYCLES, in
+  // every third trial, else a random one.
+  function automatic int unsigned wiring_latency(input int unsigned trial);
+    return (trial % 3 == 0) ? READBACK_CYCLES - 2 : $urandom_range(READBACK_CYCLES - 3, 0);
+  endfunction
+
+  // Two outputs A and B crossed or shorted from before the commands, both
+  // energized by one flit, apart by two flits in either order, or only A:
+  // X rises first in x, Y stays low; the table of the specification's
+  // Wiring faults: stuck_on_detect[Y] in x + lag, its flag and the global
+  // stop from x + lag + 1; crossed with a lag of READBACK_CYCLES also
+  // open_detect[X] in x + READBACK_CYCLES; nothing else.
+  task automatic t_wiring_pair(input vm_field_fault_e kind);
+    localparam int unsigned NUM_TRIALS = 12;
+    string kind_name;
+    int unsigned modes[4];
+    if (kind == FIELD_CROSSED_PAIR) kind_name = "crossed";
+    else kind_name = "shorted";
+    u_harness.set_cycle_limit(NUM_TRIALS * (5 * PERIOD + 200));
+    if (NUM_OUTPUTS < 2) begin
+      checks.report_error("a wiring pair needs two outputs");
+      return;
+    end
+    foreach (modes[m]) modes[m] = 0;
+    for (int unsigned trial = 0; trial < NUM_TRIALS; trial++) begin
+      int unsigned latency;
+      int unsigned lag;
+      int unsigned line_a;
+      int unsigned line_b;
+      int unsigned first;
+      int unsigned other;
+      int unsigned rise_a;
+      int unsigned rise_b;
+      int unsigned flit_cycle;
+      int unsigned mode;
+      int unsigned x_cycle;
+      bit both_flags;
+      string mode_name;
+      mode = trial % 4;
+      latency = wiring_latency(trial);
+      lag = latency + 2;
+      restart_wiring(latency);
+      line_a = $urandom_range(NUM_OUTPUTS - 1, 0);
+      line_b = (line_a + $urandom_range(NUM_OUTPUTS - 1, 1)) % NUM_OUTPUTS;
+      u_harness.u_field.inject(line_a, kind, line_b);
+      u_harness.tick($urandom_range(HALF_PERIOD_CYCLES, 1));
+      rise_a = NEVER;
+      rise_b = NEVER;
+      case (mode)
+        0: begin
+          mode_name = "together";
+          send_flit(random_upper(output_bit(line_a) | output_bit(line_b)), flit_cycle);
+          rise_a = start_edge(line_a, flit_cycle);
+          rise_b = start_edge(line_b, flit_cycle);
+        end
+        1, 2: begin
+          // the first commanded alone, the second by a later flit; the one
+          // whose slot comes first rises first
+          first = (mode == 1) ? line_a : line_b;
+          other = (mode == 1) ? line_b : line_a;
+          mode_name = (mode == 1) ? "apart, A first" : "apart, B first";
+          send_flit(random_upper(output_bit(first)), flit_cycle);
+          if (first == line_a) rise_a = start_edge(first, flit_cycle);
+          else rise_b = start_edge(first, flit_cycle);
+          // the second flit before the first rise, so that both run
+          u_harness.tick($urandom_range((start_edge(first, flit_cycle) - flit_cycle) - 2, 0));
+          send_flit(random_upper(output_bit(first) | output_bit(other)), flit_cycle);
+          if (other == line_a) rise_a = start_edge(other, flit_cycle);
+          else rise_b = start_edge(other, flit_cycle);
+        end
+        default: begin
+          mode_name = "A alone";
+          send_flit(random_upper(output_bit(line_a)), flit_cycle);
+          rise_a = start_edge(line_a, flit_cycle);
+        end
+      endcase
+      modes[mode]++;
+      // X rises first, Y is the other and still low
+      if (rise_a < rise_b) begin
+        first   = line_a;
+        other   = line_b;
+        x_cycle = rise_a;
+      end else begin
+        first   = line_b;
+        other   = line_a;
+        x_cycle = rise_b;
+      end
+      both_flags = kind == FIELD_CROSSED_PAIR && lag == READBACK_CYCLES;
+      quiet_until(x_cycle + lag, $sformatf("%s %0d-%0d, %s", kind_name, line_a, line_b, mode_name));
+      u_harness.expect_bit($sformatf("%s: drive_o[X=%0d] in x + lag", kind_name, first),
+                           drive[first], 1'b1);
+      u_harness.expect_bit($sformatf("%s: stuck_on_detect[Y=%0d] in x + lag", kind_name, other),
+                           u_harness.obs_stuck_on_detect[other], 1'b1);
+      u_harness.expect_bit($sformatf("%s: open_detect[X=%0d] in x + lag", kind_name, first),
+                           u_harness.obs_open_detect[first], both_flags);
+      u_harness.expect_bit($sformatf("%s: master_open_detect in x + lag", kind_name),
+                           u_harness.obs_master_open_detect, 1'b0);
+      u_harness.tick();
+      u_harness.expect_bit($sformatf("%s: stuck_on_fault_o[Y] in x + lag + 1", kind_name),
+                           stuck_on_fault[other], 1'b1);
+      u_harness.expect_bit($sformatf("%s: open_fault_o[X] in x + lag + 1", kind_name),
+                           open_fault[first], both_flags);
+      u_harness.expect_all_stopped($sformatf("%s: x + lag + 1", kind_name));
+      u_harness.expect_number($sformatf("%s: the model's detection cycle", kind_name),
+                              32'(u_harness.u_monitor.first_stuck_on_detect[other]),
+                              32'(x_cycle + lag));
+      expect_global_stop_held($sformatf("%s: after the detection", kind_name));
+      u_harness.expect_bit($sformatf("%s: stuck_on_fault_o[X]", kind_name), stuck_on_fault[first],
+                           1'b0);
+      u_harness.expect_bit($sformatf("%s: open_fault_o[X] later", kind_name), open_fault[first],
+                           both_flags);
+      u_harness.expect_outputs($sformatf("%s: open_fault_o of the others", kind_name),
+                               open_fault & ~(NUM_OUTPUTS'(1) << first), '0);
+      u_harness.expect_outputs($sformatf("%s: stuck_on_fault_o of the others", kind_name),
+                               stuck_on_fault & ~(NUM_OUTPUTS'(1) << other), '0);
+      u_harness.expect_bit($sformatf("%s: master flags", kind_name),
+                           master_open_fault || master_stuck_on_fault, 1'b0);
+      $display(
+          "wiring_%s: outputs %0d and %0d, %s: X = %0d rose in %0d, lag %0d, stuck_on_detect[%0d] in %0d%s, all stopped from %0d",
+          kind_name, line_a, line_b, mode_name, first, x_cycle, lag, other, x_cycle + lag,
+          both_flags ? $sformatf(" with open_detect[%0d]", first) : "", x_cycle + lag + 1);
+    end
+    foreach (modes[m]) begin
+      if (modes[m] == 0) checks.report_error($sformatf("command mode %0d not tried", m));
+    end
+  endtask
+
+  // Output A's readback shorted to the master enable's from reset, with
+  // and without commands, and crossed with it: the master enable's first
+  // rise in cycle 1 shows on A's readback while A is low, stuck_on_detect[A]
+  // in 1 + lag, everything stopped from 2 + lag.
+  task automatic t_wiring_short_to_master();
+    localparam int unsigned NUM_TRIALS = 9;
+    int unsigned both_flags;
+    both_flags = 0;
+    u_harness.set_cycle_limit(NUM_TRIALS * (2 * PERIOD + 200));
+    for (int unsigned trial = 0; trial < NUM_TRIALS; trial++) begin
+      int unsigned latency;
+      int unsigned lag;
+      int unsigned line_a;
+      int unsigned variant;
+      bit master_flag;
+      string what;
+      variant = trial % 3;
+      // each variant with the longest lag and with a random one
+      latency = wiring_latency(((trial / 3) % 2 == 0) ? 0 : 1);
+      lag = latency + 2;
+      restart_wiring(latency);
+      line_a = $urandom_range(NUM_OUTPUTS - 1, 0);
+      if (variant == 2) begin
+        what = "crossed with the master enable";
+        u_harness.u_field.inject(line_a, FIELD_CROSSED_PAIR, MASTER_LINE);
+      end else begin
+        if (variant == 0) what = "shorted to the master enable";
+        else what = "shorted to the master enable, commanded";
+        u_harness.u_field.inject(line_a, FIELD_SHORT_TO_MASTER);
+      end
+      // a command at once: A's slot is at least SC + 1 cycles away
+      if (variant != 0) sender_send(random_upper(OUTPUT_MASK));
+      // crossed, the master's own readback shows A (low): with a lag of
+      // READBACK_CYCLES its first checked cycle is the detection cycle
+      master_flag = variant == 2 && lag == READBACK_CYCLES;
+      if (master_flag) both_flags++;
+      quiet_until(1 + lag, what);
+      u_harness.expect_bit($sformatf("%s: stuck_on_detect[%0d] in 1 + lag", what, line_a),
+                           u_harness.obs_stuck_on_detect[line_a], 1'b1);
+      u_harness.expect_bit($sformatf("%s: master_open_detect in 1 + lag", what),
+                           u_harness.obs_master_open_detect, master_flag);
+      u_harness.tick();
+      u_harness.expect_bit($sformatf("%s: stuck_on_fault_o[%0d] in 2 + lag", what, line_a),
+                           stuck_on_fault[line_a], 1'b1);
+      u_harness.expect_all_stopped($sformatf("%s: 2 + lag", what));
+      expect_global_stop_held(what);
+      u_harness.expect_bit($sformatf("%s: master_open_fault_o", what), master_open_fault,
+                           master_flag);
+      u_harness.expect_bit($sformatf("%s: master_stuck_on_fault_o", what), master_stuck_on_fault,
+                           1'b0);
+      u_harness.expect_outputs($sformatf("%s: open_fault_o", what), open_fault, '0);
+      $display(
+          "wiring_short_to_master: output %0d %s, lag %0d: stuck_on_detect in %0d, master_open_detect %b, all stopped from %0d",
+          line_a, what, lag, 1 + lag, master_flag, 2 + lag);
+    end
+    if (both_flags == 0) checks.report_error("no crossing with the master enable at a lag of RB");
+  endtask
+
+  // Waits for the next edge of the master enable to the given level, as the
+  // model predicts it.
+  task automatic wait_master_edge(input logic level, output int unsigned edge_cycle);
+    logic level_before;
+    int unsigned waited;
+    level_before = u_harness.u_monitor.model.master_enable;
+    waited = 0;
+    edge_cycle = NEVER;
+    while (waited <= PERIOD + 2) begin
+      u_harness.tick();
+      waited++;
+      if (u_harness.u_monitor.model.master_enable == level && level_before != level) begin
+        edge_cycle = u_harness.now();
+        return;
+      end
+      level_before = u_harness.u_monitor.model.master_enable;
+    end
+    checks.report_error($sformatf(
+                        "bench: no %s edge of the master enable", level ? "rising" : "falling"));
+  endtask
+
+  // The master enable's readback open (or its cut-off stuck off) or stuck
+  // on: from reset, as the specification's table gives (open: detected in
+  // 1 + RB; stuck-on: after the first fall, in HP + 1 + RB), and appearing
+  // while outputs run, in a high and in a low half; every time the flag and
+  // everything stopped one cycle after the detection.
+  task automatic t_master_readback(input vm_field_fault_e kind);
+    string what;
+    int unsigned edge_cycle;
+    int unsigned inject_cycle;
+    int unsigned expected;
+    bit stuck;
+    stuck = kind == FIELD_STUCK_ON;
+    if (stuck) what = "master enable stuck-on";
+    else what = "master enable open";
+    u_harness.set_cycle_limit(3 * (6 * PERIOD + 400) + 3 * NUM_OUTPUTS * HALF_PERIOD_CYCLES);
+    for (int unsigned part = 0; part < 3; part++) begin
+      string where;
+      restart_refreshed();
+      if (part == 0) begin
+        where = "from reset";
+        u_harness.u_field.inject(MASTER_LINE, kind);
+        sender_send(random_upper(8'($urandom)));
+        expected = stuck ? HALF_PERIOD_CYCLES + 1 + READBACK_CYCLES : 1 + READBACK_CYCLES;
+      end else begin
+        energize_staggered(OUTPUT_MASK, HALF_PERIOD_CYCLES / 2 + 1);
+        // part 1: in the half whose level the fault contradicts, after its
+        // window: seen in c + 2; part 2: in the other half: seen in the
+        // first checked cycle after the next edge
+        if ((part == 1) == stuck) wait_master_edge(1'b0, edge_cycle);
+        else wait_master_edge(1'b1, edge_cycle);
+        if (part == 1) begin
+          if (stuck) where = "in a low half";
+          else where = "in a high half";
+          inject_cycle = edge_cycle + READBACK_CYCLES - 2 +
+              $urandom_range(HALF_PERIOD_CYCLES - READBACK_CYCLES - 1, 0);
+          expected = inject_cycle + 2;
+        end else begin
+          if (stuck) where = "in a high half";
+          else where = "in a low half";
+          inject_cycle = edge_cycle + $urandom_range(HALF_PERIOD_CYCLES - 3, 0);
+          expected = edge_cycle + HALF_PERIOD_CYCLES + READBACK_CYCLES;
+        end
+        u_harness.wait_cycle(inject_cycle);
+        u_harness.u_field.inject(MASTER_LINE, kind);
+      end
+      quiet_until(expected, $sformatf("%s %s", what, where));
+      u_harness.expect_bit(
+          $sformatf("%s %s: its verdict in the expected cycle", what, where),
+          stuck ? u_harness.obs_master_stuck_on_detect : u_harness.obs_master_open_detect, 1'b1);
+      u_harness.tick();
+      u_harness.expect_bit($sformatf("%s %s: its flag one cycle later", what, where),
+                           stuck ? master_stuck_on_fault : master_open_fault, 1'b1);
+      u_harness.expect_all_stopped($sformatf("%s %s: one cycle after the detection", what, where));
+      u_harness.expect_number($sformatf("%s %s: the model's detection cycle", what, where),
+                              32'(stuck ? u_harness.u_monitor.first_master_stuck_on_detect :
+                                  u_harness.u_monitor.first_master_open_detect),
+                              32'(expected));
+      expect_global_stop_held($sformatf("%s %s", what, where));
+      u_harness.expect_bit($sformatf("%s %s: the other master flag", what, where),
+                           stuck ? master_open_fault : master_stuck_on_fault, 1'b0);
+      u_harness.expect_outputs($sformatf("%s %s: output flags", what, where),
+                               open_fault | stuck_on_fault, '0);
+      $display("%s: %s: detected in cycle %0d as expected, all stopped from %0d", test_name, where,
+               expected, expected + 1);
+    end
+  endtask
+
+  // Wiring faults that appear while the outputs run, at random places of
+  // the frame: a readback involved is flagged within HP + RB cycles of the
+  // fault, its flag and what it stops one cycle later.
+  task automatic t_wiring_mid_run();
+    localparam int unsigned NUM_TRIALS = 18;
+    int unsigned worst;
+    int unsigned open_first;
+    u_harness.set_cycle_limit(
+        NUM_TRIALS * (5 * PERIOD + 400) + NUM_TRIALS * NUM_OUTPUTS * HALF_PERIOD_CYCLES);
+    worst = 0;
+    open_first = 0;
+    for (int unsigned trial = 0; trial < NUM_TRIALS; trial++) begin
+      vm_field_fault_e kind;
+      int unsigned line_a;
+      int unsigned line_b;
+      int unsigned inject_cycle;
+      int unsigned waited;
+      logic [NUM_OUTPUTS:0] involved;
+      logic [NUM_OUTPUTS:0] flagged;
+      string what;
+      restart_refreshed();
+      line_a = $urandom_range(NUM_OUTPUTS - 1, 0);
+      line_b = (NUM_OUTPUTS > 1) ? (line_a + $urandom_range(NUM_OUTPUTS - 1, 1)) % NUM_OUTPUTS :
+          MASTER_LINE;
+      case (trial % 3)
+        0: kind = FIELD_CROSSED_PAIR;
+        1: kind = (NUM_OUTPUTS > 1) ? FIELD_SHORTED_PAIR : FIELD_SHORT_TO_MASTER;
+        default: kind = FIELD_SHORT_TO_MASTER;
+      endcase
+      if (kind == FIELD_SHORT_TO_MASTER) line_b = MASTER_LINE;
+      what = $sformatf("%s %0d-%0d", kind.name(), line_a, line_b);
+      // A runs, B runs in most trials
+      energize_staggered(OUTPUT_MASK & (output_bit(line_a) | ((line_b != MASTER_LINE && chance(70
+                         )) ? output_bit(line_b) : 8'h00) | 8'($urandom)),
+                         HALF_PERIOD_CYCLES / 2 + 1);
+      u_harness.tick($urandom_range(PERIOD, READBACK_CYCLES + HALF_PERIOD_CYCLES));
+      inject_cycle = u_harness.now();
+      u_harness.u_field.inject(line_a, kind, line_b);
+      involved = '0;
+      involved[line_a] = 1'b1;
+      involved[line_b] = 1'b1;
+      waited = 0;
+      while (!any_detect() && waited <= HALF_PERIOD_CYCLES + READBACK_CYCLES + 1) begin
+        u_harness.tick();
+        waited++;
+      end
+      if (any_detect() && waited > HALF_PERIOD_CYCLES + READBACK_CYCLES) begin
+        checks.report_error(
+            $sformatf("%s: flagged %0d cycles after it appeared, above HP + RB", what, waited));
+      end
+      flagged = {
+        u_harness.obs_master_open_detect || u_harness.obs_master_stuck_on_detect,
+        u_harness.obs_open_detect | u_harness.obs_stuck_on_detect
+      };
+      checks.check_count++;
+      if (!any_detect()) begin
+        checks.report_error($sformatf(
+                            "%s: not flagged within HP + RB = %0d cycles",
+                            what,
+                            HALF_PERIOD_CYCLES + READBACK_CYCLES
+                            ));
+        continue;
+      end
+      if (u_harness.now() - inject_cycle > worst) worst = u_harness.now() - inject_cycle;
+      if ((flagged & ~involved) != '0) begin
+        checks.report_error($sformatf(
+                            "%s: a readback not involved flagged first: %s", what, verdicts()));
+      end
+      if (u_harness.obs_stuck_on_detect == '0 && !u_harness.obs_master_stuck_on_detect &&
+          !u_harness.obs_master_open_detect) begin
+        // an open verdict alone latches only that output off
+        open_first++;
+        u_harness.tick();
+        u_harness.expect_outputs($sformatf("%s: open_fault_o after an open first", what),
+                                 open_fault, u_harness.u_monitor.model.open_fault[NUM_OUTPUTS-1:0]);
+        u_harness.expect_bit($sformatf("%s: no global stop after an open first", what),
+                             cover_stop_latched, 1'b0);
+      end else begin
+        u_harness.tick();
+        u_harness.expect_all_stopped($sformatf("%s: one cycle after a global verdict", what));
+      end
+      $display("wiring_mid_run: %s appeared in cycle %0d, first verdict %0d cycles later", what,
+               inject_cycle, waited);
+    end
+    $display(
+        "wiring_mid_run: %0d faults appearing while outputs ran, each flagged within %0d cycles (bound HP + RB = %0d); %0d seen as open first",
+        NUM_TRIALS, worst, HALF_PERIOD_CYCLES + READBACK_CYCLES, open_first);
+  endtask
+
+  // Random commands over many frames, with stops, restarts and re-commands:
+  // the stagger watch checks every edge; every source makes slot edges.
+  task automatic t_slot_stagger();
+    localparam int unsigned NUM_FLITS = 120;
+    int unsigned gap_max;
+    int unsigned slot_edges_before;
+    int unsigned stop_edges_before;
+    int unsigned halves_before;
+    logic [7:0] data;
+    gap_max = HALF_PERIOD_CYCLES;
+    u_harness.set_cycle_limit(NUM_FLITS * (gap_max + 8) + 4 * PERIOD + 500);
+    restart_refreshed();
+    slot_edges_before = stagger_slot_edges;
+    stop_edges_before = stagger_stop_edges;
+    halves_before = stagger_exact_halves;
+    stagger_min_separation = NEVER;
+    for (int unsigned index = 0; index < NUM_FLITS; index++) begin
+      u_harness.tick($urandom_range(chance(20) ? 3 : gap_max, 1));
+      // mostly keep what runs, often set or clear a few bits
+      data = chance(30) ? 8'($urandom) : (current_cmd ^ (8'(1) << $urandom_range(7, 0)));
+      if (index > NUM_FLITS - 8) data = OUTPUT_MASK;
+      send_command(random_upper(data));
+    end
+    u_harness.tick(2 * PERIOD);
+    u_harness.expect_no_flags("after the stagger run");
+    if (stagger_exact_halves == halves_before) checks.report_error("no exact half measured");
+    if (stagger_min_separation == NEVER || stagger_min_separation < READBACK_CYCLES + 1) begin
+      checks.report_error($sformatf("slot edge separation %0d measured", stagger_min_separation));
+    end
+    $display(
+        "slot_stagger: %0d slot edges, %0d stop edges, %0d halves of exactly %0d cycles; slot edges of two sources at least %0d cycles apart (target READBACK_CYCLES + 1 = %0d, SC = %0d)",
+        stagger_slot_edges - slot_edges_before, stagger_stop_edges - stop_edges_before,
+        stagger_exact_halves - halves_before, HALF_PERIOD_CYCLES, stagger_min_separation,
+        READBACK_CYCLES + 1, SLOT_CYCLES);
+  endtask
+
   // Random commands, sender gaps, field latencies and jitter, faults of
   // every kind, health losses, violations and resets, in phases. Each phase
   // has its sender gaps (every fourth one longer than REFRESH_CYCLES) and
   // its fault kind in turn; the cycles are random.
   task automatic t_random();
-    localparam int unsigned NUM_PHASES = 16;
-    localparam int unsigned NUM_KINDS = 5;
+    localparam int unsigned NUM_PHASES = 20;
+    // the field faults of vm_field_fault_e from FIELD_OPEN on, then the
+    // master enable's open and stuck-on
+    localparam int unsigned NUM_KINDS = 10;
+    localparam int unsigned KIND_MASTER_OPEN = 8;
+    localparam int unsigned KIND_MASTER_STUCK_ON = 9;
     int unsigned phase_cycles;
     int unsigned long_phase_cycles;
     int unsigned resets;
-    int unsigned injected[NUM_KINDS+1];
+    int unsigned injected[NUM_KINDS];
     int unsigned health_losses;
     int unsigned violations;
     phase_cycles = (6 * PERIOD > 1500) ? 6 * PERIOD : 1500;
@@ -1874,7 +2670,9 @@ module tb_glint_vital_driver
       int unsigned cycles;
       bit long_gaps;
       vm_field_fault_e kind;
+      int unsigned kind_index;
       int unsigned index;
+      int unsigned other;
       // after a global stop, and after a phase of long gaps (whose last gap
       // would run on), everything restarts
       if (phase != 0 && (cover_stop_latched || phase % 4 == 0 || chance(40))) begin
@@ -1910,9 +2708,16 @@ module tb_glint_vital_driver
       end
       u_harness.u_field.set_jitter(chance(70) ? JITTER_PERCENT : 0);
       change_percent = $urandom_range(100, 5);
-      kind = vm_field_fault_e'(int'(FIELD_OPEN) + phase % NUM_KINDS);
+      kind_index = phase % NUM_KINDS;
       index = $urandom_range(NUM_OUTPUTS - 1, 0);
-      if (kind == FIELD_CROSSED && NUM_OUTPUTS < 2) kind = FIELD_STUCK_ON;
+      // a second line: another output, or the master enable's on one output
+      other = (NUM_OUTPUTS > 1) ? (index + 1) % NUM_OUTPUTS : MASTER_LINE;
+      if (kind_index == KIND_MASTER_OPEN || kind_index == KIND_MASTER_STUCK_ON) begin
+        kind  = (kind_index == KIND_MASTER_OPEN) ? FIELD_OPEN : FIELD_STUCK_ON;
+        index = MASTER_LINE;
+      end else begin
+        kind = vm_field_fault_e'(int'(FIELD_OPEN) + kind_index);
+      end
       fault_at = chance(75) ? $urandom_range(cycles - 1, 0) : NEVER;
       violation_armed = 1'b0;
       keep_on = 8'h00;
@@ -1938,11 +2743,11 @@ module tb_glint_vital_driver
           violations++;
         end
         if (phase_cycle == fault_at) begin
-          u_harness.u_field.inject(index, kind, (index + 1) % NUM_OUTPUTS);
-          injected[int'(kind)]++;
+          u_harness.u_field.inject(index, kind, other);
+          injected[kind_index]++;
           // an open kind shows only on an output that runs: the commands
           // keep it energized from here on
-          if (kind inside {FIELD_OPEN, FIELD_STUCK_OFF, FIELD_MISSING_PULSE})
+          if (index != MASTER_LINE && kind inside {FIELD_OPEN, FIELD_STUCK_OFF, FIELD_MISSING_PULSE})
             keep_on = output_bit(index);
         end
         healthy = phase_cycle != health_at;
@@ -1959,10 +2764,10 @@ module tb_glint_vital_driver
     end
     set_gaps(0, 0);
     $display(
-        "random: %0d phases, %0d resets, %0d health losses, %0d violations asked, faults injected: open %0d, stuck-off %0d, missing pulse %0d, stuck-on %0d, crossed %0d",
-        NUM_PHASES, resets, health_losses, violations, injected[FIELD_OPEN],
-        injected[FIELD_STUCK_OFF], injected[FIELD_MISSING_PULSE], injected[FIELD_STUCK_ON],
-        injected[FIELD_CROSSED]);
+        "random: %0d phases, %0d resets, %0d health losses, %0d violations asked, faults injected: open %0d, stuck-off %0d, missing pulse %0d, stuck-on %0d, crossed %0d, crossed pair %0d, shorted pair %0d, shorted to the master %0d, master open %0d, master stuck-on %0d",
+        NUM_PHASES, resets, health_losses, violations, injected[0], injected[1], injected[2],
+        injected[3], injected[4], injected[5], injected[6], injected[7],
+        injected[KIND_MASTER_OPEN], injected[KIND_MASTER_STUCK_ON]);
     $display(
         "random: %0d cycles with open detections, %0d with stuck-on detections, %0d with healthy_i low, %0d expiries, %0d violations",
         u_harness.u_monitor.events_of("open_detect"), u_harness.u_monitor.events_of(
@@ -2023,10 +2828,22 @@ module tb_glint_vital_driver
       "flit_after_fault": t_flit_after_fault();
       "reset_in_operation": t_reset_in_operation();
       "random": t_random();
+      "wiring_crossed": t_wiring_pair(FIELD_CROSSED_PAIR);
+      "wiring_shorted": t_wiring_pair(FIELD_SHORTED_PAIR);
+      "wiring_short_to_master": t_wiring_short_to_master();
+      "master_open": t_master_readback(FIELD_OPEN);
+      "master_stuck_on": t_master_readback(FIELD_STUCK_ON);
+      "wiring_mid_run": t_wiring_mid_run();
+      "slot_stagger": t_slot_stagger();
       default: checks.report_error($sformatf("unknown test '%s'", test_name));
     endcase
     u_harness.tick(2);
-    u_harness.finish_bench("");
+    u_harness.finish_bench($sformatf(
+                           "; stagger: %0d slot edges, %0d stop edges, %0d exact halves checked",
+                           stagger_slot_edges,
+                           stagger_stop_edges,
+                           stagger_exact_halves
+                           ));
   end
 
 endmodule
