@@ -18,7 +18,8 @@ shows as a difference.
 
 To the system the comparator shows the solver's own channel interface and
 ``fail_safe_o``, so a pair replaces a single solver without changes around
-it. It adds a cause output and a self-test request with done and pass. Toward
+it. It adds a cause output and a self-test request with done, pass and the
+index of a failing bit. Toward
 the solvers it has one port group each. Each solver reads its own copy of the
 program store; the comparator taps both code buses.
 
@@ -46,6 +47,7 @@ of Ports and parameters.
   |                                                                                        |--> cause_o
   |         primary port group                          shadow port group                  |<-- selftest_req_i
   |                                                                                        |--> selftest_done_o
+  |                                                                                        |--> selftest_bit_o
   +-----+-------------^-------------^---------------------+-------------^-------------^----+--> selftest_pass_o
         |(1)          |(2)          |(3)                  |(4)          |(5)          |(6)
         v             |             |                     v             |             |
@@ -81,12 +83,13 @@ Inside the comparator:
                                  |  lanes A and B per group  |                      |  |
                                  +---------------------------+                      |  |
                                                ^                                    v  v
-                                               | inject_a, inject_b        +---------------------+
+                                               | inject_mask_a, _b         +---------------------+
                                  +---------------------------+             | u_control           |--> out_valid_o
   selftest_req_i --------------->| u_selftest                |------------>|  lane select, trip, |--> out_data_o
-                                 |  sequencer, done, pass    | inject_a, b |  cause priority,    |--> fail_safe_o
-  selftest_done_o, <-------------|                           |<------------|  fail-safe flop,    |--> cause_o
-  selftest_pass_o                +---------------------------+ trip,       |  cause register,    |--> in_credit_o
+  psen_n of primary_delayed ---->|  walking step, fetch      | inject_a, b,|  cause priority,    |--> fail_safe_o
+  and of shadow_obs              |  wait, mask decode,       | check, step |  fail-safe flop,    |--> cause_o
+  selftest_done_o, <-------------|  done, pass               |<------------|  cause and failing- |--> selftest_bit_o
+  selftest_pass_o                +---------------------------+ trip,       |  bit registers,     |--> in_credit_o
                                                                fail_safe   |  release flops,     |
   primary_in_credit_i, primary_fail_safe_i (undelayed) ------------------->|  credit gate        |
                                                                            +---------------------+
@@ -99,19 +102,23 @@ glint_lockstep_delay      a delay line of D flop stages of any width, each
 glint_lockstep_in_delay   the delay line of the system's inputs to the shadow
                           (``u_stream_delay``) and the shadow reset release
                           chain
-glint_lockstep_lane       one compare lane of one group: the XOR of the
-                          group's bits with the lane's copy of the shadow's,
-                          the injection into that copy, the OR reduction and
-                          the flag; kept as its own hierarchy in synthesis
+glint_lockstep_lane       one compare lane of one group: the XOR of each of
+                          the group's bits with the lane's copy of the
+                          shadow's, the injection XOR of each bit of that
+                          copy, the fetch qualifier (code bus), the OR
+                          reduction and the flag; kept as its own hierarchy
+                          in synthesis
 glint_lockstep_compare    the delay line of the primary's bundle
                           (``u_primary_delay``), the eight lane instances
                           (``u_lane_<group>_<lane>``), the eight flag nets
 glint_lockstep_control    lane selection, trip collection and cause priority,
                           the fail-safe flop, the cause register, the
-                          ``out_valid_o`` and ``out_data_o`` flops, the
-                          ``in_credit_o`` gate
-glint_lockstep_selftest   the sequencer state, the injection decode, the
-                          ``selftest_done_o`` and ``selftest_pass_o`` flops
+                          failing-bit register, the ``out_valid_o`` and
+                          ``out_data_o`` flops, the ``in_credit_o`` gate
+glint_lockstep_selftest   the sequencer (state, lane, bit index, fetch wait
+                          count), its own "both fetch" decode, the injection
+                          mask decode, the ``selftest_done_o`` and
+                          ``selftest_pass_o`` flops
 glint_lockstep            instances, bundle assembly, the feed-throughs, the
                           parameter check and the block's invariants only
 ========================  ====================================================
@@ -119,9 +126,10 @@ glint_lockstep            instances, bundle assembly, the feed-throughs, the
 ``glint_lockstep_pkg`` holds the parameter limits, the solver's reset output
 values, the packed structs of the observation bundle (``ls_obs_t``) and of the
 delayed input stream (``ls_in_stream_t``), the enums of groups, lanes, causes
-and self-test steps, and small helpers that fix the encodings. Storage is
-D x 46 flops of delay lines and 20 flops of control: 112 flops at the
-default, 20 at D = 0, 388 at D = 8. There is no RAM.
+and the self-test state, the bundle's bit positions, and small helpers that
+fix the encodings. Storage is D x 46 flops of delay lines and 34 flops of
+control (20 in the control unit, 14 in the sequencer): 126 flops at the
+default, 34 at D = 0, 402 at D = 8. There is no RAM.
 
 Ports and parameters
 ====================
@@ -160,6 +168,10 @@ selftest_req_i      in   1                   valid at 4 ns    self-test request,
 selftest_done_o     out  1           0       flop             high while no self-test runs
 selftest_pass_o     out  1           0       flop             the last self-test passed and
                                                               nothing has tripped since
+selftest_bit_o      out  ls_bit_t    3Fh     flop             bundle bit of the self-test
+                                                              step that failed, held until
+                                                              reset; 3Fh if none (see
+                                                              Self-test)
 ==================  ===  ==========  ======  ===============  ===============================
 
 Primary port group. (1) goes to the primary, (2) comes from its channel
@@ -263,6 +275,11 @@ Choices at the edges
   it, and nothing is queued while a self-test runs.
 - The power-on self-test needs no request: the sequencer's reset state is
   its first step.
+- The self-test proves the fetch qualifiers by waiting for a fetch, not by a
+  step of their own: a qualifier can only be shown to open in a cycle in
+  which both solvers fetch, and a running pair fetches in every cycle, so
+  with the code byte walked last the wait costs nothing and the walk stays
+  one step a bit.
 
 Cycle numbering
 ===============
@@ -388,23 +405,24 @@ identical lanes, A and B, each an instance of glint_lockstep_lane,
 ``u_compare.u_lane_<group>_<lane>``. A lane XORs the group's bits of
 ``primary_delayed`` with those of its own copy of ``shadow_obs`` and ORs the
 result into its flag, ``flag_<group>_<lane>``: high when any compared bit
-differs. The copy differs from ``shadow_obs`` only while the self-test
-injects into that lane (see Self-test). The group index is the bit of the
-group vectors (``ls_group_vec_t``) that belongs to the group.
+differs. The copy differs from ``shadow_obs`` only in the one bit the
+self-test injects into that lane, if any (see Self-test). The group index is
+the bit of the group vectors (``ls_group_vec_t``) that belongs to the group;
+a group's bit k is bundle bit k plus the group's lowest bundle bit.
 
-===================  =====  =====================  ===============================  ==============
-group                index  group bits             compared                         injected bit
-===================  =====  =====================  ===============================  ==============
-fail-safe (FS)       0      [0] fail_safe          every cycle                      fail_safe
-code bus (CB)        1      [14:0] address,        every cycle                      address[0]
-                            [15] psen_n
-                            [23:16] code byte      only while ``psen_n`` is 0 in
+===================  =====  =====================  ===============================  ============
+group                index  group bits             compared                         bundle bits
+===================  =====  =====================  ===============================  ============
+fail-safe (FS)       0      [0] fail_safe          every cycle                      [0]
+code bus (CB)        1      [14:0] address,        every cycle                      [25:11]
+                            [15] psen_n                                             [26]
+                            [23:16] code byte      only while ``psen_n`` is 0 in    [34:27]
                                                    both ``primary_delayed`` and
                                                    ``shadow_obs``
-input credit (IC)    2      [0] in_credit          every cycle                      in_credit
-output channel (OC)  3      [0] valid,             every cycle                      valid
-                            [8:1] data
-===================  =====  =====================  ===============================  ==============
+input credit (IC)    2      [0] in_credit          every cycle                      [10]
+output channel (OC)  3      [0] valid,             every cycle                      [1]
+                            [8:1] data                                              [9:2]
+===================  =====  =====================  ===============================  ============
 
 - Code byte. The solver samples ``code_i`` only while it fetches, and the
   store drives no defined byte while ``psen_n`` is high (a store model drives
@@ -417,8 +435,9 @@ output channel (OC)  3      [0] valid,             every cycle                  
   holds between flits in both solvers.
 - The lanes compute the same function of the same operands, except for their
   injection inputs. That alone does not keep them apart: a flat synthesis
-  shares the XOR of every bit but the injected one, and parts of the OR
-  trees, between the twins, and one stuck gate there blinds both.
+  may rewrite each lane's XORs as the shared primary-xor-shadow of every bit
+  followed by the injection, and share parts of the OR trees between the
+  twins, and one stuck gate there blinds both.
 
 Separate lanes
 --------------
@@ -426,9 +445,11 @@ Separate lanes
 Each lane is its own glint_lockstep_lane instance, and synthesis keeps it as
 its own hierarchy: the two lanes of a group share no gate, only their
 operands (the ``primary_delayed`` flops and the shadow's inputs), whose
-faults show as differences. Each lane has its own XOR for each of its
-group's bits, its own OR tree and, in the code-bus group, its own decode of
-"both fetch": 2 x 35 compared bits, each with an XOR of its own.
+faults show as differences. Each lane has its own injection XOR and compare
+XOR for each of its group's bits, its own OR tree and, in the code-bus
+group, its own fetch qualifier (its decode of "both fetch"): 2 x 35
+compared bits, each with XORs of its own. Only the injection masks come
+from one decode in the sequencer (see Self-test).
 
 ============================  ===============================================
 what keeps the lanes apart    how
@@ -519,11 +540,15 @@ group g mismatches                 the cycle in which the differing values     M
                                    meet: a difference in the shadow's signals  MM_IC, MM_OC
                                    in the cycle it shows, one in the
                                    primary's D cycles later
-the lane under test fails to flag  its self-test step                          ST_<g>_<lane>
+the lane under test fails to flag  its self-test step, in a cycle in which      ST_<g>_<lane>
+                                   the step is checked
+no fetch in a code-byte step       the 16th cycle of that step (see Fetch       ST_NF_<lane>
+                                   wait)
 =================================  ==========================================  ==============
 
-``mismatch[g]`` is ``flag_a[g] or flag_b[g]``, except in the self-test step
-of one of them, in which it is the other lane's flag alone (see Self-test).
+``mismatch[g]`` is ``flag_a[g] or flag_b[g]``, except in a self-test step of
+a bit of group g in one lane, in which it is the other lane's flag alone
+(see Self-test).
 ``trip`` is the OR of all sources in the cycle. The first cycle with
 ``trip`` high while ``fail_safe_o`` is low is the *trip cycle* c:
 
@@ -662,6 +687,9 @@ output                                 trip cycle c                      from c 
 ``in_credit_o``                        the primary's pulse, if any       0
 ``selftest_done_o``                    unchanged                         1
 ``selftest_pass_o``                    unchanged                         0
+``selftest_bit_o``                     3Fh                               the failing step's bundle bit if
+                                                                         the cause is a self-test cause,
+                                                                         else 3Fh
 feed-throughs, ``shadow_*`` outputs    unchanged                         unchanged: the solvers run on
 =====================================  ================================  =================================
 
@@ -688,7 +716,9 @@ value  ``ls_cause_e``                    short     meaning
 4      LS_CAUSE_MISMATCH_IN_CREDIT       MM_IC     input-credit group differs
 5      LS_CAUSE_MISMATCH_OUT_CHANNEL     MM_OC     output-channel group differs
 6      LS_CAUSE_SELFTEST_FAIL_SAFE_A     ST_FS_A   self-test: lane A of the fail-safe group
-                                                   did not flag its injection
+                                                   did not flag the bit injected in a
+                                                   checked step; ``selftest_bit_o`` names
+                                                   the bit
 7      LS_CAUSE_SELFTEST_FAIL_SAFE_B     ST_FS_B   likewise, lane B
 8      LS_CAUSE_SELFTEST_CODE_BUS_A      ST_CB_A   code bus, lane A
 9      LS_CAUSE_SELFTEST_CODE_BUS_B      ST_CB_B   code bus, lane B
@@ -696,14 +726,21 @@ value  ``ls_cause_e``                    short     meaning
 11     LS_CAUSE_SELFTEST_IN_CREDIT_B     ST_IC_B   input credit, lane B
 12     LS_CAUSE_SELFTEST_OUT_CHANNEL_A   ST_OC_A   output channel, lane A
 13     LS_CAUSE_SELFTEST_OUT_CHANNEL_B   ST_OC_B   output channel, lane B
+14     LS_CAUSE_SELFTEST_NO_FETCH_A      ST_NF_A   self-test: a code-byte step of lane A
+                                                   (code bus) met no cycle with both
+                                                   solvers fetching within its bound;
+                                                   ``selftest_bit_o`` names the bit
+15     LS_CAUSE_SELFTEST_NO_FETCH_B      ST_NF_B   likewise, lane B
 =====  ================================  ========  ===========================================
 
-Values 14 and 15 are never recorded. When several sources are present in the
-trip cycle, the lowest value wins. The order puts root causes first: a
+Every value of the 4 bits is a cause. When several sources are present in
+the trip cycle, the lowest value wins. The order puts root causes first: a
 solver that fails safe also raises ``psen_n`` and stops its credits, and the
 primary's own trip is seen before anything it causes; a real difference
 outranks a self-test failure, which it can mask in the lane under test (see
-Self-test). At most one self-test cause can be present in a cycle.
+Self-test). At most one self-test cause can be present in a cycle: one step
+runs at a time, and a step is either checked (ST_<g>_<L> possible) or waits
+(ST_NF_<L> possible), never both.
 
 Worked example: one store copy altered
 --------------------------------------
@@ -736,132 +773,245 @@ still in the delay line are dropped with the rest.
 Self-test
 =========
 
-At reset release and on request, the comparator proves that each of its
-eight lanes can flag a difference, one lane per cycle, without tripping when
-all flag and without a cycle in which any group goes uncompared.
+At reset release and on request, the comparator proves that every compared
+bit of every lane can flag a difference: it walks one injected difference
+over the 35 bits of the bundle in lane A, then in lane B, one bit per step,
+without tripping when every step flags and without a cycle in which any
+group goes uncompared.
 
 One step
 --------
 
-In the step of lane L of group g, lane L's copy of ``shadow_obs`` has bit 0
-of group g flipped (the injected bit of the group table: ``fail_safe``,
-``address[0]``, ``in_credit`` or out ``valid``, each compared in every cycle).
-On a clean pair that lane must flag. In that cycle:
+In the step of bundle bit i in lane L, lane L's copy of ``shadow_obs`` has
+bit i flipped, and nothing else. Bit i belongs to group g (see the step
+table). On a clean pair lane L must flag. In that cycle:
 
-- ``mismatch[g]`` is the other lane's flag alone, so a real difference in
+- ``mismatch[g]`` is the twin lane's flag alone, so a real difference in
   group g still trips, in the same cycle as without the self-test;
-- ``selftest_fail[g]`` is high when lane L did not flag; it is a trip source
-  with cause ST_<g>_<L>;
-- the other groups compare with both lanes as always.
+- ``selftest_fail[g]`` is high when lane L did not flag in a cycle in which
+  the step is checked; it is a trip source with cause ST_<g>_<L>, and
+  ``selftest_bit_o`` keeps i;
+- the other groups compare with both lanes as always, and lane L's other
+  bits compare real data.
 
-A difference that is real and falls on the injected bit cancels the
-injection in lane L, which then does not flag; the other lane flags it, and
-MM_<g> outranks ST_<g>_<L>:
+A step on an address, ``psen_n``, credit, channel or fail-safe bit is
+checked in its only cycle. A step on a code-byte bit is checked only in a
+cycle in which both solvers fetch (see Fetch wait).
 
-===================================  ============  ============  ======================
-in the step of lane A of group g     lane A        lane B        trip, cause
-===================================  ============  ============  ======================
-no real difference                   flags         quiet         none
-real difference in g, another bit    flags         flags         yes, MM_<g>
-real difference in g, bit 0          quiet         flags         yes, MM_<g> (ST_<g>_A
-                                                                 is present too)
-real difference in another group h   flags         quiet         yes, MM_<h>
-lane A stuck quiet, no difference    quiet         quiet         yes, ST_<g>_A
-===================================  ============  ============  ======================
+A difference that is real and falls on bit i cancels the injection in lane
+L, which then does not flag; the twin flags it, and MM_<g> outranks
+ST_<g>_<L>:
 
-What it proves: for each lane, that the XOR of the group's bit 0 with the
-injection, its path through the lane's OR reduction and the lane's flag net
-work, and that the control unit sees the flag. What it does not prove: the
-XORs of the group's other bits (and the code-bus lane's fetch decode); each
-lane has its own, in an instance that synthesis keeps apart from its twin
-(see Separate lanes), so that a blind bit needs a fault in each lane; and
-the logic after the flags (lane select, trip OR, fail-safe flop, release
-gate), which a passing self-test cannot exercise without tripping. A lane
-stuck flagging is not latent: it trips at once with its group's cause.
+====================================  ============  ============  ======================
+in the step of bit i in lane A        lane A        lane B        trip, cause
+====================================  ============  ============  ======================
+no real difference                    flags         quiet         none
+real difference in g, another bit     flags         flags         yes, MM_<g>
+real difference in g, bit i           quiet         flags         yes, MM_<g> (ST_<g>_A
+                                                                  is present too)
+real difference in another group h    flags         quiet         yes, MM_<h>
+lane A blind on bit i, no difference  quiet         quiet         yes, ST_<g>_A, bit i
+====================================  ============  ============  ======================
+
+What a passing self-test proves, for each lane and each of its 35 bits: the
+injection XOR and the compare XOR of that bit, that bit's input of the
+lane's OR tree and the tree's path to the flag net, and that the control
+unit sees the flag; in the code-bus lanes also that the lane's own fetch
+qualifier opens the code byte while both solvers fetch. A stuck-at-0 on any
+XOR output or OR-tree input, or on a fetch qualifier, fails the step of that
+bit (the first code-byte step of that lane for a qualifier). What it does
+not prove: the logic after the flags (lane select, trip OR, fail-safe flop,
+release gate), which a passing self-test cannot exercise without tripping. A
+fault that makes a lane flag (a stuck-at-1 on an XOR output, an OR-tree
+node or the flag) is not latent: it trips at once with its group's cause. A
+qualifier stuck at "fetch" blinds nothing: it lets the lane compare the
+undefined bytes of a cycle without fetch, which can only trip.
 
 Steps
 -----
 
-=========================  =====  ==============  ====  ============  =================
-``ls_selftest_e``          value  group           lane  flipped bit   cause if quiet
-=========================  =====  ==============  ====  ============  =================
-LS_SELFTEST_IDLE           0      none                  none
-LS_SELFTEST_FAIL_SAFE_A    1      fail-safe       A     fail_safe     ST_FS_A
-LS_SELFTEST_FAIL_SAFE_B    2      fail-safe       B     fail_safe     ST_FS_B
-LS_SELFTEST_CODE_BUS_A     3      code bus        A     address[0]    ST_CB_A
-LS_SELFTEST_CODE_BUS_B     4      code bus        B     address[0]    ST_CB_B
-LS_SELFTEST_IN_CREDIT_A    5      input credit    A     in_credit     ST_IC_A
-LS_SELFTEST_IN_CREDIT_B    6      input credit    B     in_credit     ST_IC_B
-LS_SELFTEST_OUT_CHANNEL_A  7      output channel  A     valid         ST_OC_A
-LS_SELFTEST_OUT_CHANNEL_B  8      output channel  B     valid         ST_OC_B
-=========================  =====  ==============  ====  ============  =================
+A self-test is 70 steps in this order. Step s injects into lane A for s <
+35 and into lane B from s = 35 on, at bundle bit i = s mod 35 (the bit
+positions of ``ls_obs_t``, see The primary's bundle):
 
-A self-test is the eight steps in this order, one per cycle. ``inject_a``
-and ``inject_b`` (``ls_group_vec_t``) are decoded from the state: at most one
-bit of the two is set, none when idle.
+======  ===========  ==============  ====================  ==========================  ===========
+step s  bundle bit   group           field                 checked                     cause if
+        i                                                                              quiet
+======  ===========  ==============  ====================  ==========================  ===========
+0       0            fail-safe       fail_safe             its cycle                   ST_FS_A
+1       1            output channel  valid                 its cycle                   ST_OC_A
+2..9    2..9         output channel  data[0..7]            its cycle                   ST_OC_A
+10      10           input credit    in_credit             its cycle                   ST_IC_A
+11..25  11..25       code bus        address[0..14]        its cycle                   ST_CB_A
+26      26           code bus        psen_n                its cycle                   ST_CB_A
+27..34  27..34       code bus        code[0..7]            first cycle with both       ST_CB_A;
+                                                           fetching, within 16         ST_NF_A
+35..69  0..34        as 0..34        as 0..34              as 0..34                    ST_<g>_B;
+                                                                                       ST_NF_B
+======  ===========  ==============  ====================  ==========================  ===========
+
+Each group's bits are contiguous in the bundle, so the walk takes the groups
+in bundle order: fail-safe, output channel, input credit, code bus, with the
+code byte last. A lane's index of a bit in its group is i minus the group's
+lowest bundle bit (fail-safe 0, output channel 1, input credit 10, code bus
+11); the lanes' own nets are indexed that way (see Observation points).
+
+The sequencer holds the step as a lane, a bundle bit index and a wait count,
+all flops. The injection masks (``inject_mask_a``, ``inject_mask_b``,
+``ls_obs_t``) are decoded from those flops alone: the one-hot bit i in the
+mask of lane L, zeros in the other mask, and none at all while idle. The
+group vectors ``inject_a`` and ``inject_b`` (``ls_group_vec_t``) name the
+group of bit i in lane L's vector; they tell the control unit which lane
+stands aside.
+
+Fetch wait
+----------
+
+The code byte is compared only while both solvers fetch, so the eight
+code-byte steps of a lane need a cycle in which ``psen_n`` is low in both
+``primary_delayed`` and ``shadow_obs``; only such a cycle shows that the
+lane's fetch qualifier opens. The sequencer decodes "both fetch" for itself,
+from the same two ``psen_n`` bits (``selftest_check``), apart from the
+lanes' own qualifiers.
+
+- A code-byte step is checked in its first cycle with both fetching, and the
+  next step follows. In each of its cycles without, it waits: the injection
+  stays, the twin stands for the group, and the wait count rises.
+- The bound is 16 cycles per code-byte step (``LS_SELFTEST_FETCH_WAIT``).
+  If the 16th cycle of a step has no fetch either, the step fails in that
+  cycle with ST_NF_<L> (no fetch), and ``selftest_bit_o`` keeps i. No step
+  waits longer, so a self-test never hangs.
+- A running solver fetches in every cycle (its ``psen_n_o`` is low from its
+  cycle 1 until it fails safe, the solver's specification, sections "Reset
+  release and first fetch" and "Fail-safe state"); from cycle D + 1 after reset both sides do. The code-byte steps
+  come at steps 27 to 34 and 62 to 69, so on a running pair they never
+  wait. If only one side fetches, ``psen_n`` differs and the twin trips
+  MM_CB; a bound that runs out means that neither side fetched for 16
+  cycles while nothing else tripped.
+
+A code-byte step that waits two cycles (steps 27 and 28 in lane A):
+
+::
+
+  cycle                       w       w+1      w+2      w+3
+  step s, bundle bit i    | 27, 27 | 27, 27 | 27, 27 | 28, 28 |
+  wait count              |   0    |   1    |   2    |   0    |
+  primary_delayed psen_n  ------------------\_________________
+  shadow_obs psen_n       ------------------\_________________
+  selftest_check          __________________/-----------------
+  inject_mask_a           | bit 27 | bit 27 | bit 27 | bit 28 |
+  flag_a[CB]              __________________/-----------------
+  selftest_fail[CB]       ____________________________________
+
+A bound that runs out in step 27 (neither fetches from cycle w on):
+
+::
+
+  cycle                       w      ...     w+14     w+15     w+16
+  step s, bundle bit i    | 27, 27 | ...  | 27, 27 | 27, 27 |  idle  |
+  wait count              |   0    | ...  |   14   |   15   |   0    |
+  both psen_n             -------------------------------------------
+  selftest_check          ___________________________________________
+  fetch_timeout           _________________________/--------\________
+  trip                    _________________________/--------\________
+  fail_safe_o             __________________________________/--------
+  cause_o                 |  NONE  | ...  |  NONE  |  NONE  |ST_NF_A |
+  selftest_bit_o          |  3Fh   | ...  |  3Fh   |  3Fh   |   27   |
+  selftest_done_o         __________________________________/--------
+  selftest_pass_o         ___________________________________________
+
+Length
+------
+
+================================  =====================================  ==============
+case                              clocks from the first step to done     at 50 MHz
+================================  =====================================  ==============
+both sides fetch in every         70 (one per step, 35 per lane)         1.4 us
+code-byte step (a running pair)
+longest passing self-test         70 + 16 x 15 = 310 (every code-byte    6.2 us
+                                  step checked in its 16th cycle)
+================================  =====================================  ==============
+
+The power-on self-test runs its steps in cycles 0 to 69 at every D: its
+code-byte steps start in cycle 27, after both sides fetch (cycle D + 1 at
+most 9). ``selftest_done_o`` and ``selftest_pass_o`` rise in cycle 70.
 
 Requests, done and pass
 -----------------------
 
-- Reset puts the sequencer in its first step, so the power-on self-test runs
-  in cycles 0 to 7 with no request. ``selftest_done_o`` and
-  ``selftest_pass_o`` are low in reset and in those cycles.
+- Reset puts the sequencer in step 0 (lane A, bit 0, wait count 0), so the
+  power-on self-test runs with no request. ``selftest_done_o`` and
+  ``selftest_pass_o`` are low in reset and while it runs.
 - ``selftest_req_i`` is synchronous and sampled every clock. A request is
   *taken* in a cycle in which it is high, the sequencer is idle (that is,
   ``selftest_done_o`` is high), ``fail_safe_o`` is low and nothing trips.
-  The first step is the next cycle, and ``selftest_done_o`` falls then,
-  which acknowledges the request. A request in any other cycle is ignored
-  and not remembered; a level held high runs self-tests back to back, one
-  idle cycle apart.
-- After the last step without a trip, the sequencer is idle and
-  ``selftest_done_o`` and ``selftest_pass_o`` are high from the next cycle.
+  Step 0 is the next cycle, and ``selftest_done_o`` falls then, which
+  acknowledges the request. A request in any other cycle (while a self-test
+  runs, in a cycle that trips, or while failed safe) is ignored and not
+  remembered; a level held high runs self-tests back to back, one idle
+  cycle apart.
+- After the last step (step 69 checked) without a trip, the sequencer is
+  idle and ``selftest_done_o`` and ``selftest_pass_o`` are high from the
+  next cycle.
 - A trip, of any cause, in any cycle: from the next cycle the sequencer is
   idle, ``selftest_done_o`` high and ``selftest_pass_o`` low, until reset.
   So ``selftest_pass_o`` high means that the last self-test passed and
-  nothing has tripped since.
+  nothing has tripped since. While failed safe there is no injection and no
+  request is taken: a self-test cannot start, and nothing the comparator
+  shows changes.
+- ``selftest_bit_o`` (``ls_bit_t``, 6 bits) is 3Fh (``LS_BIT_NONE``) from
+  reset; at the end of a trip cycle whose recorded cause is a self-test
+  cause (ST_* or ST_NF_*) it loads the bundle bit i of the failing step, and
+  it holds until reset. It is not 3Fh exactly while ``cause_o`` is a
+  self-test cause.
 
-Power-on self-test on a clean pair (group vectors in hex: FS = 1, CB = 2,
-IC = 4, OC = 8; the value of D does not matter):
+Power-on self-test on a clean pair (the value of D does not matter;
+``A/i`` is lane A, bundle bit i; group vectors in hex: FS = 1, CB = 2, IC =
+4, OC = 8):
 
 ::
 
-  cycle                     rst     0      1      2      3      4      5      6      7      8      9
-  rst_ni                  _______/---------------------------------------------------------------------
-  selftest state          | FS_A | FS_A | FS_B | CB_A | CB_B | IC_A | IC_B | OC_A | OC_B | IDLE | IDLE |
-  inject_a                |  1   |  1   |  0   |  2   |  0   |  4   |  0   |  8   |  0   |  0   |  0   |
-  inject_b                |  0   |  0   |  1   |  0   |  2   |  0   |  4   |  0   |  8   |  0   |  0   |
-  flag_a                  |  x   |  1   |  0   |  2   |  0   |  4   |  0   |  8   |  0   |  0   |  0   |
-  flag_b                  |  x   |  0   |  1   |  0   |  2   |  0   |  4   |  0   |  8   |  0   |  0   |
-  mismatch                |  x   |  0   |  0   |  0   |  0   |  0   |  0   |  0   |  0   |  0   |  0   |
-  selftest_done_o         _______________________________________________________________/-------------
-  selftest_pass_o         _______________________________________________________________/-------------
-  fail_safe_o             _____________________________________________________________________________
+  cycle             rst    0     1     ..    10    11    ..    34    35    36    ..    69    70    71
+  rst_ni           ______/-----------------------------------------------------------------------------
+  step             | A/0 | A/0 | A/1 |  .. | A/10| A/11|  .. | A/34| B/0 | B/1 |  .. | B/34| idle| idle|
+  inject_a         |  1  |  1  |  8  |  .. |  4  |  2  |  .. |  2  |  0  |  0  |  .. |  0  |  0  |  0  |
+  inject_b         |  0  |  0  |  0  |  .. |  0  |  0  |  .. |  0  |  1  |  8  |  .. |  2  |  0  |  0  |
+  flag_a           |  x  |  1  |  8  |  .. |  4  |  2  |  .. |  2  |  0  |  0  |  .. |  0  |  0  |  0  |
+  flag_b           |  x  |  0  |  0  |  .. |  0  |  0  |  .. |  0  |  1  |  8  |  .. |  2  |  0  |  0  |
+  mismatch         |  x  |  0  |  0  |  .. |  0  |  0  |  .. |  0  |  0  |  0  |  .. |  0  |  0  |  0  |
+  selftest_done_o  ________________________________________________________________________/-----------
+  selftest_pass_o  ________________________________________________________________________/-----------
+  fail_safe_o      ____________________________________________________________________________________
+  selftest_bit_o   | 3Fh | 3Fh | 3Fh |  .. | 3Fh | 3Fh |  .. | 3Fh | 3Fh | 3Fh |  .. | 3Fh | 3Fh | 3Fh |
 
 A requested self-test: the request of cycle r is taken, the one of r + 1 is
-ignored, the one of r + 9 is taken again.
+ignored, the one of r + 71 is taken again.
 
 ::
 
-  cycle                     r-1     r     r+1    r+2    r+3    ...    r+8    r+9    r+10
-  selftest_req_i          _______/-------------\_____________ ...   _______/------\______
-  selftest state          | IDLE | IDLE | FS_A | FS_B | CB_A | ...  | OC_B | IDLE | FS_A |
-  selftest_done_o         --------------\____________________ ...   _______/------\______
-  selftest_pass_o         --------------\____________________ ...   _______/------\______
+  cycle                   r-1     r     r+1    r+2    r+3    ...    r+70   r+71   r+72
+  selftest_req_i        _______/-------------\___________________________/------\______
+  step                  | idle | idle | A/0  | A/1  | A/2  | ...  | B/34 | idle | A/0  |
+  selftest_done_o       --------------\__________________________________/------\______
+  selftest_pass_o       --------------\__________________________________/------\______
 
-A failing step: lane B of the input-credit group is stuck quiet (the bench
-forces ``flag_in_credit_b`` to 0). Its step is cycle s.
+A failing step: lane B of the output channel is blind on out data[3] (the
+bench forces ``u_compare.u_lane_out_channel_b.diff[4]`` to 0; bundle bit 5,
+step 40). Its step is cycle s.
 
 ::
 
   cycle                      s-1       s       s+1      s+2
-  selftest state          |  IC_A  |  IC_B  |  IDLE  |  IDLE  |
-  inject_b[IC]            _________/--------\_________________
-  flag_b[IC] (forced 0)   ____________________________________
-  selftest_fail[IC]       _________/--------\_________________
-  mismatch[IC]            ____________________________________
+  step                    |  B/4   |  B/5   |  idle  |  idle  |
+  inject_b[OC]            ------------------\_________________
+  inject_mask_b           | bit 4  | bit 5  |  none  |  none  |
+  flag_b[OC]              ---------\__________________________
+  selftest_fail[OC]       _________/--------\_________________
+  mismatch[OC]            ____________________________________
   trip                    _________/--------\_________________
   fail_safe_o             __________________/-----------------
-  cause_o                 |  NONE  |  NONE  |ST_IC_B |ST_IC_B |
+  cause_o                 |  NONE  |  NONE  |ST_OC_B |ST_OC_B |
+  selftest_bit_o          |  3Fh   |  3Fh   |   5    |   5    |
   selftest_done_o         __________________/-----------------
   selftest_pass_o         ____________________________________
 
@@ -876,24 +1026,31 @@ values are those of cycle c, and ``<=`` is the value from cycle c + 1.
 
   in reset (rst_ni low):
     shadow_rst_no = 0; delay lines hold their reset values; every flop at its
-    reset value; selftest state = LS_SELFTEST_FAIL_SAFE_A
+    reset value: the sequencer running at step 0 (lane A, bit 0, wait 0),
+    selftest_bit_o = 3Fh
 
   in cycle c:
     P = primary_obs of cycle c - D          if c >= D, else LS_OBS_RESET
     shadow stream = system stream of c - D  if c >= D, else LS_IN_STREAM_RESET
     shadow_rst_no = (c >= D)
-    inject_a, inject_b = decode of the selftest state
+    running, lane, i, wait = the sequencer's step (flops)
+    code_step     = running and i >= 27
+    both_fetch    = P.psen_n = 0 and S.psen_n = 0
+    check         = not code_step or both_fetch
+    fetch_timeout = code_step and not both_fetch and wait = 15
     for lane L in A, B:
-      S_L = S with bit 0 of every group in inject_L flipped
+      inject_mask_L = bit i alone  if running and lane = L, else none  (ls_obs_t)
+      inject_L      = group of i   if running and lane = L, else none  (ls_group_vec_t)
+      S_L = S xor inject_mask_L
       flag_L[g] = OR of (P xor S_L) over the bits of group g; the code byte
-                  counts only if P.psen_n = 0 and S.psen_n = 0
+                  counts only if P.psen_n = 0 and S_L.psen_n = 0
     for each group g:
-      mismatch[g]      = flag_b[g]              if inject_a[g]
-                         flag_a[g]              if inject_b[g]
-                         flag_a[g] or flag_b[g] otherwise
-      selftest_fail[g] = (inject_a[g] and not flag_a[g])
-                         or (inject_b[g] and not flag_b[g])
+      mismatch[g]      = (flag_a[g] and not inject_a[g])
+                         or (flag_b[g] and not inject_b[g])
+      selftest_fail[g] = check and ((inject_a[g] and not flag_a[g])
+                                    or (inject_b[g] and not flag_b[g]))
     trip = primary_fail_safe_i or any mismatch or any selftest_fail
+           or fetch_timeout
     in_credit_o = primary_in_credit_i and not fail_safe_o
 
   at the edge that closes cycle c:
@@ -901,17 +1058,25 @@ values are those of cycle c, and ``<=`` is the value from cycle c + 1.
     cause_o      <= cause_o                          if fail_safe_o
                     highest-priority source of c      if trip
                     LS_CAUSE_NONE                     otherwise
+    selftest_bit_o <= selftest_bit_o                 if fail_safe_o
+                      i                              if trip and that cause is
+                                                     ST_<g>_<L> or ST_NF_<L>
+                      3Fh                            otherwise
     out_valid_o  <= P.out_channel.valid and not trip and not fail_safe_o
     out_data_o   <= P.out_channel.data               if that release
                     out_data_o                        otherwise
-    state        <= IDLE                             if trip or fail_safe_o
-                    FAIL_SAFE_A                       if IDLE and selftest_req_i
-                    IDLE                              if IDLE
-                    the next step (IDLE after OUT_CHANNEL_B) otherwise
-    selftest_done_o <= (new state = IDLE)
+    step         <= idle (lane A, bit 0, wait 0)     if trip or fail_safe_o
+                    step 0, running                  if idle and selftest_req_i
+                    idle                             if idle
+                    the same step, wait + 1          if code_step and not both_fetch
+                    idle                             if lane B and i = 34
+                    lane B, bit 0, wait 0            if lane A and i = 34
+                    the same lane, bit i + 1, wait 0 otherwise
+    selftest_done_o <= (new step is idle)
     selftest_pass_o <= 0                             if trip or fail_safe_o
                        0                             if a request is taken
-                       1                             if state = OUT_CHANNEL_B
+                       1                             if running, lane B, i = 34
+                                                     and check
                        selftest_pass_o               otherwise
 
 The feed-throughs are wires in every cycle, also in reset: ``primary_rst_no
@@ -975,17 +1140,22 @@ port        dir  type     meaning
 ==========  ===  =======  ====================================================
 primary_i   in   [W-1:0]  the group's bits of ``primary_delayed``, bit 0 first
 shadow_i    in   [W-1:0]  the group's bits of ``shadow_obs``
-inject_i    in   1        flip bit 0 of the lane's copy of ``shadow_i``
+inject_i    in   [W-1:0]  the group's bits of the lane's injection mask: at
+                          most one bit set
 flag_o      out  1        comb; a compared bit differs
 ==========  ===  =======  ====================================================
 
-The lane's copy is ``shadow_i`` with bit 0 flipped while ``inject_i`` is
-high, which is ``ls_inject_mask`` restricted to the group. In the code-bus
-lane the code byte counts only while ``psen_n`` is low in ``primary_i`` and
-in the copy, decoded in the lane. The module carries ``keep_hierarchy`` (see
-Separate lanes). Instances: ``u_compare.u_lane_<group>_<lane>``, with
-``<group>`` one of ``fail_safe``, ``code_bus``, ``in_credit``,
-``out_channel`` and ``<lane>`` ``a`` or ``b``.
+The lane's copy is ``shadow_copy = shadow_i xor inject_i``, one XOR a bit,
+and ``diff = primary_i xor shadow_copy``, one XOR a bit; ``flag_o`` is the OR
+of ``diff`` over the bits compared in this cycle. In the code-bus lane the
+code byte counts only while ``psen_n`` is low in ``primary_i`` and in the
+copy; that qualifier is the lane's own net ``g_code_bus.fetch``. The nets
+``shadow_copy``, ``diff`` and ``g_code_bus.fetch`` keep their names (see
+Observation points), and the flag reads ``diff`` and ``fetch`` only through
+those nets. The module carries ``keep_hierarchy`` (see Separate lanes).
+Instances: ``u_compare.u_lane_<group>_<lane>``, with ``<group>`` one of
+``fail_safe``, ``code_bus``, ``in_credit``, ``out_channel`` and ``<lane>``
+``a`` or ``b``.
 
 glint_lockstep_compare
 ----------------------
@@ -997,21 +1167,21 @@ port                dir  type            meaning
 ==================  ===  ==============  ===========================================
 primary_i           in   ls_obs_t        ``primary_obs``, undelayed
 shadow_i            in   ls_obs_t        ``shadow_obs``
-inject_a_i          in   ls_group_vec_t  groups whose lane A takes the injection
-inject_b_i          in   ls_group_vec_t  groups whose lane B takes the injection
+inject_mask_a_i     in   ls_obs_t        the bit lane A's copy flips, if any
+inject_mask_b_i     in   ls_obs_t        the bit lane B's copy flips, if any
 primary_delayed_o   out  ls_obs_t        ``primary_i`` of D cycles before
 flag_a_o            out  ls_group_vec_t  comb; lane A flags, bit g for group g
 flag_b_o            out  ls_group_vec_t  comb; lane B flags
 ==================  ===  ==============  ===========================================
 
 Owns ``u_primary_delay`` and the eight lane instances. Each lane takes its
-group's fields of ``primary_delayed_o`` and ``shadow_i`` and its group's bit
-of ``inject_a_i`` or ``inject_b_i``; its ``flag_o`` drives its named net
-(``flag_fail_safe_a``, ``flag_fail_safe_b``, ``flag_code_bus_a``,
-``flag_code_bus_b``, ``flag_in_credit_a``, ``flag_in_credit_b``,
-``flag_out_channel_a``, ``flag_out_channel_b``), and that net is the only
-source of its bit of ``flag_a_o`` or ``flag_b_o``. Lane L's copies of the
-shadow operand together are ``shadow_i xor ls_inject_mask(inject_<L>_i)``.
+group's fields of ``primary_delayed_o``, ``shadow_i`` and its lane's mask;
+its ``flag_o`` drives its named net (``flag_fail_safe_a``,
+``flag_fail_safe_b``, ``flag_code_bus_a``, ``flag_code_bus_b``,
+``flag_in_credit_a``, ``flag_in_credit_b``, ``flag_out_channel_a``,
+``flag_out_channel_b``), and that net is the only source of its bit of
+``flag_a_o`` or ``flag_b_o``. Lane L's copies of the shadow operand together
+are ``shadow_i xor inject_mask_<L>_i``.
 
 glint_lockstep_control
 ----------------------
@@ -1022,14 +1192,19 @@ No parameter.
 port                   dir  type              meaning
 =====================  ===  ================  =========================================
 flag_a_i, flag_b_i     in   ls_group_vec_t    lane flags
-inject_a_i             in   ls_group_vec_t    the lane A under test, if any
-inject_b_i             in   ls_group_vec_t    the lane B under test, if any
+inject_a_i             in   ls_group_vec_t    the group whose lane A is under test,
+                                              if any
+inject_b_i             in   ls_group_vec_t    likewise, lane B
+check_i                in   1                 the step is checked in this cycle
+fetch_timeout_i        in   1                 a code-byte step met its bound
+step_bit_i             in   ls_bit_t          bundle bit of the step
 primary_fail_safe_i    in   1                 primary's fail-safe, undelayed
 primary_in_credit_i    in   1                 primary's input credit, undelayed
 release_i              in   ls_out_channel_t  ``primary_delayed.out_channel``
 trip_o                 out  1                 comb; any trip source this cycle
 fail_safe_o            out  1                 sticky fail-safe flop
 cause_o                out  ls_cause_e        cause register
+selftest_bit_o         out  ls_bit_t          failing-bit register
 out_valid_o            out  1                 release flop
 out_data_o             out  ls_data_t         release data flop
 in_credit_o            out  1                 ``primary_in_credit_i`` and not
@@ -1038,8 +1213,10 @@ in_credit_o            out  1                 ``primary_in_credit_i`` and not
 
 Owns the nets ``mismatch`` and ``selftest_fail`` (``ls_group_vec_t``), the
 trip OR and the priority encoder, and the flops of ``fail_safe_o``,
-``cause_o``, ``out_valid_o`` and ``out_data_o``. The self-test cause follows
-from which bit of ``inject_a_i`` or ``inject_b_i`` is set.
+``cause_o``, ``selftest_bit_o``, ``out_valid_o`` and ``out_data_o``. The
+lane of a self-test cause follows from which of ``inject_a_i`` and
+``inject_b_i`` is set, its group from the bit of ``selftest_fail`` (always
+the code bus for ST_NF_<L>).
 
 glint_lockstep_selftest
 -----------------------
@@ -1052,15 +1229,28 @@ port              dir  type            meaning
 req_i             in   1               ``selftest_req_i``
 trip_i            in   1               from the control unit
 fail_safe_i       in   1               from the control unit
-inject_a_o        out  ls_group_vec_t  comb; decode of the state
-                                       (``ls_selftest_inject``)
-inject_b_o        out  ls_group_vec_t  comb; likewise for lane B
+primary_psen_n_i  in   1               ``primary_delayed.code_bus.psen_n``
+shadow_psen_n_i   in   1               ``shadow_obs.code_bus.psen_n``
+inject_a_o        out  ls_group_vec_t  comb, from flops; group of the step's bit
+                                       if lane A is under test
+inject_b_o        out  ls_group_vec_t  comb, from flops; likewise for lane B
+inject_mask_a_o   out  ls_obs_t        comb, from flops; the step's bit, one-hot,
+                                       if lane A is under test
+inject_mask_b_o   out  ls_obs_t        comb, from flops; likewise for lane B
+check_o           out  1               comb; the step is checked this cycle: not
+                                       a code-byte step, or both fetch
+fetch_timeout_o   out  1               comb; a code-byte step in its 16th cycle
+                                       without a fetch
+step_bit_o        out  ls_bit_t        the step's bundle bit (0 while idle)
 done_o            out  1               ``selftest_done_o``
 pass_o            out  1               ``selftest_pass_o``
 ================  ===  ==============  ==============================================
 
-Owns the state register ``state_q`` (``ls_selftest_e``, reset
-``LS_SELFTEST_FAIL_SAFE_A``) and the done and pass flops.
+Owns the flops ``state_q`` (``ls_selftest_e``: LS_SELFTEST_IDLE or
+LS_SELFTEST_RUN, reset RUN), ``lane_q`` (``ls_lane_e``, reset A), ``bit_q``
+(``ls_bit_t``, reset 0), ``wait_q`` (``ls_wait_t``, 4 bits, reset 0) and the
+done and pass flops: 14 flops. While idle, ``lane_q``, ``bit_q`` and
+``wait_q`` are A, 0 and 0, so a taken request only changes the state.
 
 glint_lockstep
 --------------
@@ -1068,38 +1258,81 @@ glint_lockstep
 Instances ``u_in_delay``, ``u_compare``, ``u_control`` and ``u_selftest``;
 assembles ``primary_obs`` and ``shadow_obs`` from the port groups; drives the
 feed-throughs; checks DELAY_CYCLES; holds the block's invariants. The path
-from ``trip`` into the sequencer ends in its state flop, so there is no
-combinational loop.
+from ``trip`` into the sequencer ends in its flops; ``check_o`` and
+``fetch_timeout_o`` depend only on the sequencer's flops and the two
+``psen_n`` bits, never on ``trip``, so there is no combinational loop.
 
 Observation points
 ==================
 
 Nets the benches read by hierarchical name or through ``bind``, relative to
-the glint_lockstep instance. They are not ports.
+the glint_lockstep instance. They are not ports. ``<group>`` is one of
+``fail_safe``, ``code_bus``, ``in_credit``, ``out_channel``, ``<lane>`` is
+``a`` or ``b``, and W is the group's width.
 
-===================================  ===============  ============================================
-net                                  type             meaning
-===================================  ===============  ============================================
-``primary_obs``, ``shadow_obs``      ls_obs_t         the bundles as they enter, this cycle
-``primary_delayed``                  ls_obs_t         the primary's bundle of D cycles before:
-                                                      the compared operand and the released flit
-``inject_a``, ``inject_b``           ls_group_vec_t   the lane under test, if any
-``flag_a``, ``flag_b``               ls_group_vec_t   lane flags
-``trip``                             1                any trip source this cycle (also after
-                                                      the trip; then it changes nothing)
-``u_control.mismatch``               ls_group_vec_t   groups that mismatch, after lane selection
-``u_control.selftest_fail``          ls_group_vec_t   the lane under test did not flag
-``u_selftest.state_q``               ls_selftest_e    sequencer state
-``u_compare.flag_<group>_<lane>``    1                the eight lane flags; the force points
-===================================  ===============  ============================================
+=====================================================  ===============  ============================================
+net                                                    type             meaning
+=====================================================  ===============  ============================================
+``primary_obs``, ``shadow_obs``                        ls_obs_t         the bundles as they enter, this cycle
+``primary_delayed``                                    ls_obs_t         the primary's bundle of D cycles before:
+                                                                        the compared operand and the released flit
+``inject_a``, ``inject_b``                             ls_group_vec_t   the group whose lane is under test, if any
+``inject_mask_a``, ``inject_mask_b``                   ls_obs_t         the bit each lane's copy flips, if any
+``flag_a``, ``flag_b``                                 ls_group_vec_t   lane flags
+``trip``                                               1                any trip source this cycle (also after
+                                                                        the trip; then it changes nothing)
+``selftest_check``                                     1                the step is checked in this cycle
+``fetch_timeout``                                      1                a code-byte step met its bound
+``step_bit``                                           ls_bit_t         the step's bundle bit (0 while idle)
+``u_control.mismatch``                                 ls_group_vec_t   groups that mismatch, after lane selection
+``u_control.selftest_fail``                            ls_group_vec_t   the lane under test did not flag in a
+                                                                        checked step
+``u_selftest.state_q``                                 ls_selftest_e    IDLE or RUN
+``u_selftest.lane_q``                                  ls_lane_e        the step's lane
+``u_selftest.bit_q``                                   ls_bit_t         the step's bundle bit
+``u_selftest.wait_q``                                  ls_wait_t        cycles the code-byte step has waited
+``u_compare.flag_<group>_<lane>``                      1                the eight lane flags; force points
+``u_compare.u_lane_<group>_<lane>.shadow_copy``        [W-1:0]          the compare XORs' shadow-side inputs,
+                                                                        after the injection
+``u_compare.u_lane_<group>_<lane>.diff``               [W-1:0]          the compare XORs' outputs, the OR tree's
+                                                                        inputs, bit k for the group's bit k;
+                                                                        force points
+``u_compare.u_lane_code_bus_<lane>.g_code_bus.fetch``  1                the lane's fetch qualifier; force point
+=====================================================  ===============  ============================================
 
-A bench reaches a lane by a hierarchical force on its flag net, for example
-``force dut.u_compare.flag_code_bus_a = 1'b0;``, and undoes it with
-``release``. Forcing the net to 0 makes the lane blind, a latent fault that
-only the self-test can find. The nets must keep their names, and no logic
-may read a lane's reduction except through its flag net. A lane's own
-assertions read its result inside the lane, so a force blinds the lane for
-the control unit without firing them.
+Lane faults
+-----------
+
+A bench makes a lane fault by a hierarchical force and undoes it with
+``release``:
+
+=============================================================  ==========================  ==============================
+force                                                          fault                       self-test fails in
+=============================================================  ==========================  ==============================
+``u_compare.u_lane_<group>_<lane>.diff[k] = 0``                XOR output or OR-tree       the step of that bit in that
+                                                               input stuck at 0: the lane  lane, cause ST_<g>_<L>,
+                                                               is blind on group bit k     ``selftest_bit_o`` = group's
+                                                                                           lowest bundle bit + k
+``u_compare.u_lane_code_bus_<lane>.g_code_bus.fetch = 0``      fetch qualifier stuck at    the lane's first code-byte
+                                                               "no fetch": blind on the    step (step 27 or 62) in its
+                                                               code byte                   first fetch cycle, ST_CB_<L>,
+                                                                                           ``selftest_bit_o`` = 27
+``u_compare.flag_<group>_<lane> = 0``                          the whole lane blind        the lane's first step in the
+                                                                                           group, ST_<g>_<L>, the
+                                                                                           group's lowest bundle bit
+=============================================================  ==========================  ==============================
+
+Each of these is latent: with no real difference the lanes still agree and
+nothing trips until the self-test reaches the blind bit. While a force
+holds, the test makes no real difference in that group, since
+``a_lanes_agree`` and the lane's ``a_difference_flags`` would rightly fire;
+the lane's other assertions hold under these forces. A force of a
+``shadow_copy`` bit is not latent on a bit whose value changes: the lane
+flags the first cycle in which the stuck value differs from the primary's.
+
+The nets must keep their names, and no logic may read a lane's reduction
+except through its flag net, nor its XOR outputs and qualifier except
+through ``diff`` and ``fetch``.
 
 Assertions
 ==========
@@ -1118,13 +1351,13 @@ a_shadow_reset_release         glint_lockstep_in_delay   ``shadow_rst_no`` is hi
                                                          when ``rst_ni`` is high at it and at the D
                                                          edges before
 a_shadow_in_reset              glint_lockstep_in_delay   in reset, ``shadow_rst_no`` is low
-a_equal_operands               glint_lockstep_lane       with equal operands, the lane flags exactly
-                                                         while it injects
-a_other_bit_flags              glint_lockstep_lane       a difference on a bit compared in this cycle,
-                                                         other than bit 0, flags, whatever the
-                                                         injection
-a_one_injection                glint_lockstep_compare    at most one bit set in ``inject_a_i`` and
-                                                         ``inject_b_i`` together
+a_inject_one_hot               glint_lockstep_lane       at most one bit of ``inject_i`` set
+a_no_false_flag                glint_lockstep_lane       with equal operands and no injection, no flag
+a_difference_flags             glint_lockstep_lane       with no injection, a difference on a bit
+                                                         compared in this cycle flags (the code byte
+                                                         while both operands' ``psen_n`` are low)
+a_one_injection                glint_lockstep_compare    at most one bit set in ``inject_mask_a_i``
+                                                         and ``inject_mask_b_i`` together
 a_lanes_agree                  glint_lockstep_compare    in a group neither of whose lanes takes an
                                                          injection, the two flags are equal
 a_no_release_after_trip        glint_lockstep_control    ``trip_o`` implies ``out_valid_o`` low in the
@@ -1137,14 +1370,34 @@ a_trip_sets_fail_safe          glint_lockstep_control    ``trip_o`` implies ``fa
 a_cause_iff_fail_safe          glint_lockstep_control    ``cause_o`` is NONE exactly while
                                                          ``fail_safe_o`` is low
 a_cause_stable                 glint_lockstep_control    ``cause_o`` holds while ``fail_safe_o`` is high
+a_bit_iff_selftest_cause       glint_lockstep_control    ``selftest_bit_o`` is not 3Fh exactly while
+                                                         ``cause_o`` is ST_* or ST_NF_*
+a_bit_stable                   glint_lockstep_control    ``selftest_bit_o`` holds while ``fail_safe_o``
+                                                         is high
+a_bit_legal                    glint_lockstep_control    ``selftest_bit_o`` is 3Fh or at most 34
+a_unchecked_no_fail            glint_lockstep_control    no ``selftest_fail`` while ``check_i`` is low
+a_one_selftest_fail            glint_lockstep_control    at most one bit of ``selftest_fail``, and not
+                                                         with ``fetch_timeout_i``
 a_control_reset                glint_lockstep_control    in reset, every output at its reset value
 a_done_iff_idle                glint_lockstep_selftest   ``done_o`` equals (state = IDLE)
 a_pass_needs_done              glint_lockstep_selftest   ``pass_o`` implies ``done_o``
 a_idle_after_trip              glint_lockstep_selftest   ``trip_i`` implies state IDLE in the next cycle
-a_steps_in_order               glint_lockstep_selftest   a step with no trip and no fail-safe is
-                                                         followed by the next step
-a_no_injection_idle            glint_lockstep_selftest   no injection while idle
-a_selftest_reset               glint_lockstep_selftest   in reset, the first step, done and pass low
+a_step_waits                   glint_lockstep_selftest   a running step that waits, with no trip and
+                                                         no fail-safe, is followed by the same step
+                                                         with the wait count one up
+a_step_next_bit                glint_lockstep_selftest   a running step that does not wait, not on
+                                                         bit 34, with no trip and no fail-safe, is
+                                                         followed by the next bit of the same lane,
+                                                         wait count 0
+a_step_next_lane               glint_lockstep_selftest   likewise after lane A bit 34: lane B, bit 0
+a_step_last                    glint_lockstep_selftest   likewise after lane B bit 34: idle, pass high
+a_idle_step_zero               glint_lockstep_selftest   while idle, lane A, bit 0, wait count 0
+a_bit_in_range                 glint_lockstep_selftest   ``bit_q`` at most 34
+a_wait_code_only               glint_lockstep_selftest   a wait count above 0 only in a code-byte step
+a_mask_one_hot                 glint_lockstep_selftest   while running, exactly one bit set in the two
+                                                         masks together, bit ``bit_q`` of lane
+                                                         ``lane_q``'s mask; none while idle
+a_selftest_reset               glint_lockstep_selftest   in reset, step 0 running, done and pass low
 a_primary_reset                glint_lockstep            ``primary_rst_no`` = ``rst_ni``
 a_release_compared             glint_lockstep            ``out_valid_o`` implies, one cycle before, a
                                                          valid ``primary_delayed`` flit, no ``trip``
@@ -1152,7 +1405,7 @@ a_release_compared             glint_lockstep            ``out_valid_o`` implies
 a_release_data                 glint_lockstep            ``out_valid_o`` implies ``out_data_o`` =
                                                          ``primary_delayed`` data one cycle before
 a_pass_healthy                 glint_lockstep            ``selftest_pass_o`` implies not
-                                                         ``fail_safe_o``
+                                                         ``fail_safe_o`` and ``selftest_bit_o`` = 3Fh
 =============================  ========================  ==============================================
 
 Every property here has a one-expression form (with ``$past`` for the
@@ -1193,12 +1446,21 @@ outputs          every output                        output delay 20 % (4 ns)  t
 
 Paths, longest first:
 
-- From ``shadow_code_i`` (and ``primary_code_i`` at D = 0), 8 ns: XOR and the
-  code-byte mask, the 24-input OR of the lane, the lane select, the trip OR,
-  then the D inputs of ``out_valid_o``, the fail-safe flop, the cause
-  register and the sequencer's state, done and pass flops. About a dozen
-  gate levels; the priority encoder sits beside the trip OR, not after it.
-  At D >= 1 ``primary_code_i`` only enters the first delay stage.
+- From ``shadow_code_i`` (and ``primary_code_i`` at D = 0), 8 ns: the
+  injection XOR, the compare XOR and the code-byte qualifier, the 24-input
+  OR of the lane, the lane select and the self-test check, the trip OR,
+  then the D inputs of ``out_valid_o``, the fail-safe flop, the cause and
+  failing-bit registers and the sequencer's flops. About a dozen gate
+  levels; the priority encoder sits beside the trip OR, not after it, and
+  so does the failing-bit register's load select (a self-test source and no
+  real one), taken from the same sources. At D >= 1 ``primary_code_i`` only
+  enters the first delay stage. Measured after a plain Yosys synthesis with
+  the slow corner's cells and no wires, this path has 9 cell levels.
+- The injection masks are decoded from the sequencer's flops alone (a 6-bit
+  index to 35 one-hot bits, gated by the lane flop): they settle early in
+  the cycle, beside the ``primary_delayed`` flops, and are off the input
+  paths. The sequencer's "both fetch" decode takes the ``psen_n`` inputs
+  (4 ns) and joins at the self-test check.
 - From the other taps and the channel inputs, 16 ns: the same logic.
 - Port to port: the feed-throughs (``in_valid_i``, ``in_data_i`` and
   ``out_credit_i`` to the primary, ``rst_ni`` to ``primary_rst_no``, and at
@@ -1231,285 +1493,17 @@ solver fail-safe   at most 2 clocks from a solver's    1 clock         unit: fai
                                                                        common_input_fault
 clean pair         route scans never trip and never    no trip, no     system: clean_route_scan
                    lose or reorder a flit              loss
-self-test          passes on a clean pair, trips on a  8 cycles, one   unit and system:
-                   blind lane, hides no real mismatch  per lane        selftest_* tests
+self-test          passes on a clean pair; trips,      70 clocks, one  unit and system:
+                   naming group, lane and bit, on a    per compared    selftest_* tests
+                   blind compared bit of either lane   bit per lane,
+                   or a blind fetch qualifier; hides   on a running
+                   no real mismatch; never hangs       pair; at most
+                                                       310 with fetch
+                                                       waits
+self-test length   70 clocks on a running pair (35     70              unit and system:
+                   bits x 2 lanes), at most 310                        selftest_reset,
+                   with fetch waits                                    selftest_request
 =================  ==================================  ==============  =================================
 
 Each test prints its measured figures. The README gives the figures measured
 on the current design.
-
-Test plan
-=========
-
-Approach
---------
-
-As in the solver's test plan (*glint-solver: test plan*), section
-"Approach": module-based SystemVerilog on Verilator (``--binary --timing
---assert``), no UVM and no imitation of it; every test self-checking, with
-expected values from a model or from an expectation written in the test from
-this specification, never from the design; a cycle watchdog in every test;
-random initial state (``--x-initial unique``, ``+verilator+rand+reset+2``
-with the run's seed); ``+TEST=<name>`` and ``+SEED=<n>``; the seed and the
-measured figures printed; ``TEST PASSED`` or ``TEST FAILED`` at the end.
-
-Two benches, both in ``tests/glint_lockstep/``. The comparator's model and tests
-are written from this document, not from the RTL and not from
-``glint_lockstep_pkg``'s helpers (the package's types may connect the
-ports).
-
-Environment
------------
-
-=================  ================================================================
-piece              what it does
-=================  ================================================================
-model              ``glint_lockstep_model``, a class in
-                   ``tests/glint_lockstep/glint_lockstep_model_pkg.sv``: the cycle model
-                   of Cycle model, fed every cycle with ``rst_ni``, the system
-                   inputs, both bundles and the request; it predicts every output
-                   of the next cycle, and ``trip``, ``mismatch`` and the self-test
-                   state. Both benches use it.
-harness            ``glint_lockstep_harness`` in ``tests/glint_lockstep/``: the
-                   comparator with its clock, its reset and the bench monitor,
-                   and the nets of Observation points; both benches use it. A
-                   bench drives the system inputs, the request and the two
-                   bundles as the comparator sees them. It also holds the checks
-                   both benches share: the trip cycle, ``fail_safe_o`` cycle and
-                   cause, the latency table and measures, and the lane forces.
-unit bench         ``tb_glint_lockstep`` in ``tests/glint_lockstep/unit/``: the
-                   comparator alone. The bench plays both solvers: a random
-                   solver-like primary bundle each cycle (``psen_n`` mostly low,
-                   ``out_data`` held between flits, random code bytes while
-                   ``psen_n`` is high, fail-safe only when a test raises it); the
-                   shadow's bundle is the primary's of D cycles before, or reset
-                   values while ``shadow_rst_no`` is low. A difference is an XOR
-                   mask on either side in a chosen cycle. Every output, the
-                   feed-throughs included, is compared with the model in every
-                   cycle.
-system bench       ``tb_glint_lockstep_system`` in ``tests/glint_lockstep/system/``: two
-                   glint_solver instances (``u_primary``, ``u_shadow``) at
-                   IN_CREDITS 4, OUT_CREDITS 4 and WDOG_CYCLES 4096; two
-                   ``glint_code_store`` instances loaded with one image from the
-                   ``glint_program`` emitter; the common sender and receiver BFMs
-                   of ``tests/common/`` on the comparator's system ports; the
-                   comparator between them.
-corruption         system bench: an ``ls_obs_t`` XOR mask per side between each
-                   solver (and its store's code byte) and the comparator's inputs,
-                   zero except in the chosen cycle; the solver itself keeps seeing
-                   its true ``code_i``.
-flit prediction    system bench: ``glint_ref_model`` of ``tests/common/``, fed with
-                   the sender's flits, predicts the flit stream; a scoreboard
-                   checks every released flit in order, and that each leaves
-                   D + 1 clocks after the same flit on ``primary_out_valid_i``.
-cycle prediction   system bench: ``glint_lockstep_model``, fed with the bundles as
-                   the comparator sees them (after corruption), predicts
-                   ``fail_safe_o``, ``cause_o``, the release cycles and the
-                   self-test outputs.
-lane force         ``force`` on ``u_compare.flag_<group>_<lane>`` (see Observation
-                   points). While a force holds, the test makes no real difference
-                   in that group, since ``a_lanes_agree`` would rightly fire.
-protocol checks    the BFMs' own checks, and SVA in the bench: no ``out_valid_o``
-                   or ``in_credit_o`` while ``fail_safe_o``, ``fail_safe_o`` never
-                   falls without reset, outputs at their reset values in reset.
-=================  ================================================================
-
-Regression lists
-----------------
-
-In the format of the solver's test plan, section "Regression lists".
-
-==========================  ============================  =======================================
-list                        bench                         builds (parameters)
-==========================  ============================  =======================================
-``lockstep_unit.list``      tb_glint_lockstep             lockstep_unit_d0, _d1, _d2, _d8
-                                                          (DELAY_CYCLES 0, 1, 2, 8)
-``lockstep_system.list``    tb_glint_lockstep_system      lockstep_system_d0, _d2, _d8
-                                                          (DELAY_CYCLES 0, 2, 8; solvers at
-                                                          IN_CREDITS 4, OUT_CREDITS 4,
-                                                          WDOG_CYCLES 4096)
-==========================  ============================  =======================================
-
-The unit bench's file list ``tests/glint_lockstep/unit/tb.f`` starts with
-``-f rtl/glint_lockstep.f``; the system bench's ``tests/glint_lockstep/system/tb.f``
-with ``-f rtl/glint_solver.f`` and ``-f rtl/glint_lockstep.f``. Every unit
-test runs at seeds 1, 2 and 3 on every unit build, ``random`` also at 4 to 6.
-Every system test runs at seeds 1 and 2 on every system build,
-``clean_route_scan`` and ``reset_in_operation`` also at 3 and 4.
-
-``make elab`` builds glint_lockstep at every DELAY_CYCLES from 0 to 8 with
-the checks of the solver's (no latch, no loop, no undriven or multiply driven
-net) and checks that DELAY_CYCLES = 9 is refused with the message of Ports
-and parameters. ``make lint`` lints the block and both benches at every
-build of the lists.
-
-Unit bench tests
-----------------
-
-``tb_glint_lockstep``, all builds.
-
-======================  ==========================================================
-test                    what it shows
-======================  ==========================================================
-reset_values            every output at its reset value in reset and in cycle 0;
-                        the feed-throughs follow their inputs also in reset
-shadow_reset            ``shadow_rst_no`` rises at the start of cycle D and falls
-                        with ``rst_ni`` without a clock; reset pulses of 1 to
-                        D + 2 cycles
-pass_through            ``primary_*`` feed-throughs in the same cycle;
-                        ``in_credit_o`` equals ``primary_in_credit_i`` while
-                        healthy
-input_delay             the shadow stream is the system's of D cycles before;
-                        reset values in cycles 0 to D - 1; flits presented in
-                        reset reach neither side
-release_latency         random primary flits, back to back and apart: each leaves
-                        D + 1 clocks later with its data, one per clock;
-                        ``out_data_o`` holds between flits
-mismatch_each_bit       each of the 35 bundle bits on each side flipped in a
-                        random cycle: trip cycle, cause and ``fail_safe_o`` cycle
-                        of the latency table; the flit compared in the trip cycle
-                        and every later one not released
-code_byte_masked        code-byte differences while ``psen_n`` is high on one or
-                        both sides do not trip; a ``psen_n`` difference trips as
-                        MM_CB
-fail_safe_sources       ``primary_fail_safe_i`` trips in the cycle it is high
-                        (PRI_FS), also at D = 0 together with the fail-safe
-                        group; ``shadow_fail_safe_i`` alone trips as MM_FS; both
-                        together as PRI_FS
-cause_priority          every combination of the six kinds of source (PRI_FS and
-                        the four groups, and a self-test failure) in one trip
-                        cycle records the lowest value
-first_trip_wins         sources after the trip cycle change nothing visible;
-                        ``fail_safe_o`` and ``cause_o`` hold until reset;
-                        ``out_valid_o`` and ``in_credit_o`` low, ``out_data_o``
-                        held
-selftest_reset          the power-on steps in cycles 0 to 7 (``state_q``,
-                        ``inject_a``, ``inject_b``), done and pass in cycle 8, no
-                        trip; flits released during the steps with latency D + 1
-selftest_request        a request taken only when idle, healthy and not tripping;
-                        ignored while running and in fail-safe; a held request
-                        runs self-tests back to back; a request in a trip cycle
-                        is not taken
-selftest_stuck_lane     each of the eight flag nets forced to 0, from reset and
-                        before a request: the self-test trips in that lane's step
-                        with its ST cause, ``fail_safe_o`` the next cycle, done
-                        high and pass low
-selftest_real_mismatch  in every step, a difference in the group under test (on
-                        the injected bit and on another bit, both sides) and in
-                        another group: the mismatch's cause and cycle, as without
-                        the self-test
-selftest_abort          a trip of each kind during a step: idle from the next
-                        cycle, done high, pass low, no further injection
-reset_in_operation      ``rst_ni`` at random cycles: mid-flit, with flits in the
-                        delay line, mid-self-test and in fail-safe; the model
-                        restarts, the power-on self-test runs again
-random                  random bundles, differences, requests and resets in
-                        phases, against the model every cycle
-======================  ==========================================================
-
-System bench tests
-------------------
-
-``tb_glint_lockstep_system``, all builds. A "route scan" is the solver's
-route-locking scan of its test plan (pop track and point bytes, ANL, ORL, XRL,
-push aspects, SJMP back).
-
-======================  ==========================================================
-test                    what it shows
-======================  ==========================================================
-clean_route_scan        300 route scans with random input bytes, sender gaps and
-                        credit holds on the seed: never trips; every released
-                        flit equals the model's, in order, none missing at the
-                        end, each D + 1 clocks after the primary's; the
-                        power-on self-test passed in cycle 8; prints the
-                        latency seen
-release_burst           OUT_CREDITS back-to-back MOV R7,A with every credit in
-                        hand: released in consecutive cycles, D + 1 after the
-                        primary's
-corrupt_each_bit        for each side and each of the 35 bits, one segment after
-                        a reset: a route scan runs, then the bit is flipped for
-                        one cycle (a code-byte bit in a cycle in which that side
-                        fetches; a data bit while that side's flit is valid; the
-                        fail-safe bit from 0 to 1): trip cycle, cause and
-                        ``fail_safe_o`` cycle of the latency table; no released
-                        flit carries a corrupted value and none leaves after the
-                        trip cycle
-primary_only_trip       an illegal opcode (A5h) in the primary's store copy, at
-                        an address the scan reaches after a non-R7 instruction:
-                        cause and ``fail_safe_o`` cycle of the worked example;
-                        no flit after
-shadow_only_trip        the same in the shadow's copy: MM_CB, ``fail_safe_o`` in
-                        f + D + 1
-common_input_fault      the sender sends a flit without a credit, and in another
-                        segment the receiver returns an excess credit: both
-                        solvers trip, the cause is PRI_FS, ``fail_safe_o`` the
-                        cycle after the primary's
-selftest_on_request     requests at random cycles during busy scans, some while a
-                        self-test runs: each taken one passes, ignored ones are
-                        ignored, and no flit is lost, reordered or delayed
-selftest_stuck_lane     each of the eight flags forced to 0: the power-on
-                        self-test trips in that lane's step with its ST cause;
-                        again with the force applied mid-scan and a request
-selftest_real_mismatch  a corruption in the step of the group under test, on the
-                        injected bit and on another bit, on either side: the
-                        group's MM cause in the cycle of the latency table
-reset_in_operation      ``rst_ni`` at random cycles, mid-scan, mid-self-test,
-                        with flits in the delay line and in fail-safe after a
-                        corruption: the pair, the BFMs and the model restart,
-                        the power-on self-test passes, the released stream
-                        matches the model after every reset
-======================  ==========================================================
-
-Cover points
-------------
-
-Each name is the label of a ``cover property`` in the unit bench; the system
-bench declares the same label for those it reaches. "Trip" is a trip cycle.
-
-==========================================  ==========================================
-cover point                                 event
-==========================================  ==========================================
-cp_lockstep_release_back_to_back            ``out_valid_o`` high in two consecutive
-                                            cycles
-cp_lockstep_release_in_selftest             a flit released in a cycle in which a
-                                            self-test step runs
-cp_lockstep_flit_in_shadow_reset            ``in_valid_i`` high while ``rst_ni`` is
-                                            high and ``shadow_rst_no`` low
-cp_lockstep_trip_primary_fail_safe          trip with cause PRI_FS
-cp_lockstep_trip_mismatch_fail_safe         trip with cause MM_FS
-cp_lockstep_trip_mismatch_code_bus          trip with cause MM_CB
-cp_lockstep_trip_mismatch_in_credit         trip with cause MM_IC
-cp_lockstep_trip_mismatch_out_channel       trip with cause MM_OC
-cp_lockstep_trip_selftest_fail_safe_a       trip with cause ST_FS_A
-cp_lockstep_trip_selftest_fail_safe_b       trip with cause ST_FS_B
-cp_lockstep_trip_selftest_code_bus_a        trip with cause ST_CB_A
-cp_lockstep_trip_selftest_code_bus_b        trip with cause ST_CB_B
-cp_lockstep_trip_selftest_in_credit_a       trip with cause ST_IC_A
-cp_lockstep_trip_selftest_in_credit_b       trip with cause ST_IC_B
-cp_lockstep_trip_selftest_out_channel_a     trip with cause ST_OC_A
-cp_lockstep_trip_selftest_out_channel_b     trip with cause ST_OC_B
-cp_lockstep_trip_blocks_flit                trip while ``primary_delayed`` carries a
-                                            valid flit
-cp_lockstep_trip_with_in_credit             trip while ``in_credit_o`` is high
-cp_lockstep_trip_sources_same_cycle         two or more sources in the trip cycle
-cp_lockstep_trip_in_selftest                trip of a cause other than a self-test
-                                            one during a self-test step
-cp_lockstep_code_byte_masked                code bytes differ while a ``psen_n`` is
-                                            high, and nothing trips
-cp_lockstep_mismatch_on_injected_bit        real difference on the injected bit of
-                                            the lane under test, in its step
-cp_lockstep_selftest_pass_at_reset          ``selftest_pass_o`` rises in cycle 8
-cp_lockstep_selftest_pass_on_request        ``selftest_pass_o`` rises after a taken
-                                            request
-cp_lockstep_selftest_request_ignored        ``selftest_req_i`` high during a step
-cp_lockstep_selftest_back_to_back           a request taken in the first idle cycle
-                                            after a self-test
-cp_lockstep_selftest_request_in_fail_safe   ``selftest_req_i`` high while
-                                            ``fail_safe_o`` is high
-cp_lockstep_reset_in_selftest               ``rst_ni`` falls during a step
-cp_lockstep_reset_in_fail_safe              ``rst_ni`` falls while ``fail_safe_o``
-                                            is high
-cp_lockstep_reset_flit_in_delay             ``rst_ni`` falls while a primary flit is
-                                            in the delay line, sent and not yet
-                                            released
-==========================================  ==========================================
