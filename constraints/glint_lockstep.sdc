@@ -7,8 +7,9 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # The code-byte taps are the program stores' outputs, the solvers' code_i:
 # each store's access time follows its solver's address flop, so they arrive
 # at 60 % of the cycle, as at the solver's code_i. The 8 ns left cover the
-# lane XOR and mask, the lane OR, the lane select and the trip OR into the
-# fail-safe, cause, release and sequencer flops.
+# lane's injection and compare XORs and fetch qualifier, the lane OR, the lane
+# select and self-test check and the trip OR into the fail-safe, cause,
+# failing-bit, release and sequencer flops.
 set_input_delay [expr {0.6 * $clk_period}] -clock clk_i \
   [get_ports {primary_code_i[*] shadow_code_i[*]}]
 

@@ -22,6 +22,7 @@ module glint_lockstep
     input  logic      selftest_req_i,
     output logic      selftest_done_o,
     output logic      selftest_pass_o,
+    output ls_bit_t   selftest_bit_o,
     // Primary port group.
     output logic      primary_rst_no,
     output logic      primary_in_valid_o,
@@ -57,9 +58,14 @@ module glint_lockstep
   ls_obs_t       primary_delayed;
   ls_group_vec_t inject_a;
   ls_group_vec_t inject_b;
+  ls_obs_t       inject_mask_a;
+  ls_obs_t       inject_mask_b;
   ls_group_vec_t flag_a;
   ls_group_vec_t flag_b;
   logic          trip;
+  logic          selftest_check;
+  logic          fetch_timeout;
+  ls_bit_t       step_bit;
 
   ls_in_stream_t system_stream;
   ls_in_stream_t shadow_stream;
@@ -113,8 +119,8 @@ module glint_lockstep
       .rst_ni           (rst_ni),
       .primary_i        (primary_obs),
       .shadow_i         (shadow_obs),
-      .inject_a_i       (inject_a),
-      .inject_b_i       (inject_b),
+      .inject_mask_a_i  (inject_mask_a),
+      .inject_mask_b_i  (inject_mask_b),
       .primary_delayed_o(primary_delayed),
       .flag_a_o         (flag_a),
       .flag_b_o         (flag_b)
@@ -129,27 +135,40 @@ module glint_lockstep
       .flag_b_i           (flag_b),
       .inject_a_i         (inject_a),
       .inject_b_i         (inject_b),
+      .check_i            (selftest_check),
+      .fetch_timeout_i    (fetch_timeout),
+      .step_bit_i         (step_bit),
       .primary_fail_safe_i(primary_fail_safe_i),
       .primary_in_credit_i(primary_in_credit_i),
       .release_i          (primary_delayed.out_channel),
       .trip_o             (trip),
       .fail_safe_o        (fail_safe_o),
       .cause_o            (cause_o),
+      .selftest_bit_o     (selftest_bit_o),
       .out_valid_o        (out_valid_o),
       .out_data_o         (out_data_o),
       .in_credit_o        (in_credit_o)
   );
 
+  // The sequencer's own "both fetch" decode reads the same psen_n bits the
+  // code-bus lanes compare: the delayed primary's and the shadow's.
   glint_lockstep_selftest u_selftest (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (selftest_req_i),
-      .trip_i     (trip),
-      .fail_safe_i(fail_safe_o),
-      .inject_a_o (inject_a),
-      .inject_b_o (inject_b),
-      .done_o     (selftest_done_o),
-      .pass_o     (selftest_pass_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_i           (selftest_req_i),
+      .trip_i          (trip),
+      .fail_safe_i     (fail_safe_o),
+      .primary_psen_n_i(primary_delayed.code_bus.psen_n),
+      .shadow_psen_n_i (shadow_obs.code_bus.psen_n),
+      .inject_a_o      (inject_a),
+      .inject_b_o      (inject_b),
+      .inject_mask_a_o (inject_mask_a),
+      .inject_mask_b_o (inject_mask_b),
+      .check_o         (selftest_check),
+      .fetch_timeout_o (fetch_timeout),
+      .step_bit_o      (step_bit),
+      .done_o          (selftest_done_o),
+      .pass_o          (selftest_pass_o)
   );
 
   // Block invariants: no flit leaves unless it was compared, matched and the
@@ -159,6 +178,6 @@ module glint_lockstep
                                     (primary_delayed.out_channel.valid && !trip && !fail_safe_o))
   `GLINT_ASSERT(a_release_data, out_valid_o |-> (out_data_o == $past
                                 (primary_delayed.out_channel.data)))
-  `GLINT_ASSERT(a_pass_healthy, selftest_pass_o |-> !fail_safe_o)
+  `GLINT_ASSERT(a_pass_healthy, selftest_pass_o |-> (!fail_safe_o && selftest_bit_o == LS_BIT_NONE))
 
 endmodule

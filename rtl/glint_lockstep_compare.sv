@@ -1,6 +1,6 @@
 // glint_lockstep_compare: delays the primary's observation bundle by
 // DELAY_CYCLES and compares it with the shadow's in two lane instances per
-// compare group; each lane takes the self-test's injection on its own copy.
+// compare group; each lane takes the self-test's injected bit on its own copy.
 `include "glint_assert.svh"
 
 module glint_lockstep_compare
@@ -12,8 +12,8 @@ module glint_lockstep_compare
     input  logic          rst_ni,
     input  ls_obs_t       primary_i,
     input  ls_obs_t       shadow_i,
-    input  ls_group_vec_t inject_a_i,
-    input  ls_group_vec_t inject_b_i,
+    input  ls_obs_t       inject_mask_a_i,
+    input  ls_obs_t       inject_mask_b_i,
     output ls_obs_t       primary_delayed_o,
     output ls_group_vec_t flag_a_o,
     output ls_group_vec_t flag_b_o
@@ -48,7 +48,7 @@ module glint_lockstep_compare
   // Two lanes per group, each a glint_lockstep_lane instance that synthesis
   // keeps as its own hierarchy, so the twins share no gate. Each XORs the
   // delayed primary's bits of its group with its own copy of the shadow's,
-  // and that copy takes the lane's injection.
+  // and that copy takes the lane's injected bit.
   glint_lockstep_lane #(
       .GROUP(LS_GROUP_FAIL_SAFE)
   ) u_lane_fail_safe_a (
@@ -56,7 +56,7 @@ module glint_lockstep_compare
       .rst_ni   (rst_ni),
       .primary_i(primary_delayed_o.fail_safe),
       .shadow_i (shadow_i.fail_safe),
-      .inject_i (inject_a_i[LS_GROUP_FAIL_SAFE]),
+      .inject_i (inject_mask_a_i.fail_safe),
       .flag_o   (flag_fail_safe_a)
   );
 
@@ -67,7 +67,7 @@ module glint_lockstep_compare
       .rst_ni   (rst_ni),
       .primary_i(primary_delayed_o.fail_safe),
       .shadow_i (shadow_i.fail_safe),
-      .inject_i (inject_b_i[LS_GROUP_FAIL_SAFE]),
+      .inject_i (inject_mask_b_i.fail_safe),
       .flag_o   (flag_fail_safe_b)
   );
 
@@ -78,7 +78,7 @@ module glint_lockstep_compare
       .rst_ni   (rst_ni),
       .primary_i(primary_delayed_o.code_bus),
       .shadow_i (shadow_i.code_bus),
-      .inject_i (inject_a_i[LS_GROUP_CODE_BUS]),
+      .inject_i (inject_mask_a_i.code_bus),
       .flag_o   (flag_code_bus_a)
   );
 
@@ -89,7 +89,7 @@ module glint_lockstep_compare
       .rst_ni   (rst_ni),
       .primary_i(primary_delayed_o.code_bus),
       .shadow_i (shadow_i.code_bus),
-      .inject_i (inject_b_i[LS_GROUP_CODE_BUS]),
+      .inject_i (inject_mask_b_i.code_bus),
       .flag_o   (flag_code_bus_b)
   );
 
@@ -100,7 +100,7 @@ module glint_lockstep_compare
       .rst_ni   (rst_ni),
       .primary_i(primary_delayed_o.in_credit),
       .shadow_i (shadow_i.in_credit),
-      .inject_i (inject_a_i[LS_GROUP_IN_CREDIT]),
+      .inject_i (inject_mask_a_i.in_credit),
       .flag_o   (flag_in_credit_a)
   );
 
@@ -111,7 +111,7 @@ module glint_lockstep_compare
       .rst_ni   (rst_ni),
       .primary_i(primary_delayed_o.in_credit),
       .shadow_i (shadow_i.in_credit),
-      .inject_i (inject_b_i[LS_GROUP_IN_CREDIT]),
+      .inject_i (inject_mask_b_i.in_credit),
       .flag_o   (flag_in_credit_b)
   );
 
@@ -122,7 +122,7 @@ module glint_lockstep_compare
       .rst_ni   (rst_ni),
       .primary_i(primary_delayed_o.out_channel),
       .shadow_i (shadow_i.out_channel),
-      .inject_i (inject_a_i[LS_GROUP_OUT_CHANNEL]),
+      .inject_i (inject_mask_a_i.out_channel),
       .flag_o   (flag_out_channel_a)
   );
 
@@ -133,7 +133,7 @@ module glint_lockstep_compare
       .rst_ni   (rst_ni),
       .primary_i(primary_delayed_o.out_channel),
       .shadow_i (shadow_i.out_channel),
-      .inject_i (inject_b_i[LS_GROUP_OUT_CHANNEL]),
+      .inject_i (inject_mask_b_i.out_channel),
       .flag_o   (flag_out_channel_b)
   );
 
@@ -146,11 +146,28 @@ module glint_lockstep_compare
   assign flag_b_o[LS_GROUP_IN_CREDIT] = flag_in_credit_b;
   assign flag_b_o[LS_GROUP_OUT_CHANNEL] = flag_out_channel_b;
 
-  // The self-test injects into one lane of one group at a time, so every
-  // group always keeps a lane on real data.
-  `GLINT_ASSERT(a_one_injection, $onehot0({inject_a_i, inject_b_i}))
+`ifndef SYNTHESIS
+  // Checker only: the groups in which each lane takes an injection.
+  ls_group_vec_t injected_a;
+  ls_group_vec_t injected_b;
+
+  always_comb begin
+    injected_a[LS_GROUP_FAIL_SAFE]   = inject_mask_a_i.fail_safe;
+    injected_a[LS_GROUP_CODE_BUS]    = |inject_mask_a_i.code_bus;
+    injected_a[LS_GROUP_IN_CREDIT]   = inject_mask_a_i.in_credit;
+    injected_a[LS_GROUP_OUT_CHANNEL] = |inject_mask_a_i.out_channel;
+    injected_b[LS_GROUP_FAIL_SAFE]   = inject_mask_b_i.fail_safe;
+    injected_b[LS_GROUP_CODE_BUS]    = |inject_mask_b_i.code_bus;
+    injected_b[LS_GROUP_IN_CREDIT]   = inject_mask_b_i.in_credit;
+    injected_b[LS_GROUP_OUT_CHANNEL] = |inject_mask_b_i.out_channel;
+  end
+`endif
+
+  // The self-test injects one bit into one lane at a time, so every group
+  // always keeps a lane on real data.
+  `GLINT_ASSERT(a_one_injection, $onehot0({inject_mask_a_i, inject_mask_b_i}))
   // Twin lanes see the same operands outside an injection: a difference
   // between them is a broken lane.
-  `GLINT_ASSERT(a_lanes_agree, ((flag_a_o ^ flag_b_o) & ~(inject_a_i | inject_b_i)) == '0)
+  `GLINT_ASSERT(a_lanes_agree, ((flag_a_o ^ flag_b_o) & ~(injected_a | injected_b)) == '0)
 
 endmodule

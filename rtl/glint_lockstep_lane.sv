@@ -1,7 +1,7 @@
-// glint_lockstep_lane: one compare lane of one compare group. It XORs the
-// group's primary bits with its own copy of the shadow's, flips bit 0 of
-// that copy while the self-test injects into it, and ORs the result into
-// its flag.
+// glint_lockstep_lane: one compare lane of one compare group. It flips the
+// self-test's injected bit, if any, in its own copy of the shadow's bits,
+// XORs each bit of that copy with the group's primary bit and ORs the
+// compared results into its flag.
 `include "glint_assert.svh"
 
 // Twin lanes compute the same function of the same operands except for the
@@ -24,27 +24,23 @@ module glint_lockstep_lane
     input  logic             rst_ni,
     input  logic [WIDTH-1:0] primary_i,
     input  logic [WIDTH-1:0] shadow_i,
-    input  logic             inject_i,
+    input  logic [WIDTH-1:0] inject_i,
     output logic             flag_o
 );
 
-  // The bit the self-test flips: bit 0 of every group, which is compared in
-  // every cycle (fail_safe, address[0], in_credit, out valid).
-  localparam logic [WIDTH-1:0] INJECT_BIT = WIDTH'(1);
   localparam logic [WIDTH-1:0] NO_BITS = '0;
-  // Bits compared in every cycle: all but the code byte, which counts only
-  // while both solvers fetch.
-  localparam ls_code_bus_t CODE_BUS_EVERY_CYCLE = '{code: '0, psen_n: 1'b1, address: '1};
-  localparam logic [WIDTH-1:0] EVERY_CYCLE =
-      (GROUP == LS_GROUP_CODE_BUS) ? WIDTH'(CODE_BUS_EVERY_CYCLE) : ~NO_BITS;
 
+  // The compare XORs' shadow-side inputs and their outputs, one per bit: the
+  // specification's observation nets, and where a bench makes a bit blind.
   logic [WIDTH-1:0] shadow_copy;
   logic [WIDTH-1:0] diff;
   // The lane's own result. A bench that forces the flag net outside the
   // lane blinds the lane for the control unit, not for the checks below.
   logic             flag;
 
-  assign shadow_copy = shadow_i ^ (inject_i ? INJECT_BIT : NO_BITS);
+  // At most one bit is injected, so the copy differs from the shadow's bits
+  // in that bit alone and every other bit keeps comparing real data.
+  assign shadow_copy = shadow_i ^ inject_i;
   assign diff        = primary_i ^ shadow_copy;
 
   if (GROUP == LS_GROUP_CODE_BUS) begin : g_code_bus
@@ -53,30 +49,46 @@ module glint_lockstep_lane
     localparam int unsigned PSEN_N_BIT = LS_ADDR_W;
 
     ls_code_bus_t diff_bus;
+    // The lane's fetch qualifier: the code byte counts only while both
+    // solvers fetch, since the store drives no defined byte while psen_n is
+    // high; if only one fetches, psen_n itself already differs. Each lane
+    // decodes this for itself, and a walking step proves it opens.
     logic         fetch;
 
     assign diff_bus = diff;
-
-    // The store drives no defined byte while psen_n is high, so the code
-    // byte counts only while both solvers fetch; if only one fetches, psen_n
-    // itself already differs. Each lane decodes this for itself.
     assign fetch    = !primary_i[PSEN_N_BIT] && !shadow_copy[PSEN_N_BIT];
     assign flag     = (|{diff_bus.psen_n, diff_bus.address}) || (fetch && (|diff_bus.code));
+
+`ifndef SYNTHESIS
+    // Checker only: the bits compared in this cycle, from the operands
+    // themselves rather than the lane's own qualifier.
+    localparam ls_code_bus_t EVERY_CYCLE = '{code: '0, psen_n: 1'b1, address: '1};
+    localparam ls_code_bus_t CODE_BYTE = '{code: '1, psen_n: 1'b0, address: '0};
+
+    logic [WIDTH-1:0] compared;
+
+    assign compared = EVERY_CYCLE | ((!primary_i[PSEN_N_BIT] && !shadow_i[PSEN_N_BIT]) ?
+        CODE_BYTE : NO_BITS);
+`endif
+
+    `GLINT_ASSERT(
+        a_difference_flags,
+        ((inject_i == NO_BITS) && (((primary_i ^ shadow_i) & compared) != NO_BITS)) |-> flag)
 
   end else begin : g_every_cycle
 
     assign flag = |diff;
 
+    `GLINT_ASSERT(a_difference_flags, ((inject_i == NO_BITS) && (primary_i != shadow_i)) |-> flag)
+
   end
 
   assign flag_o = flag;
 
-  // With equal operands a lane flags exactly its own injection: what the
-  // self-test relies on.
-  `GLINT_ASSERT(a_equal_operands, (primary_i == shadow_i) |-> (flag == inject_i))
-  // The injection never hides a difference on another bit compared in the
-  // same cycle.
-  `GLINT_ASSERT(a_other_bit_flags,
-                (((primary_i ^ shadow_i) & EVERY_CYCLE & ~INJECT_BIT) != NO_BITS) |-> flag)
+  // The checks read the operands and the lane's result, so that a bench's
+  // stuck-at-0 on an XOR output or the qualifier fires neither while the
+  // group has no real difference: the fault stays latent for the self-test.
+  `GLINT_ASSERT(a_inject_one_hot, $onehot0(inject_i))
+  `GLINT_ASSERT(a_no_false_flag, ((primary_i == shadow_i) && (inject_i == NO_BITS)) |-> !flag)
 
 endmodule

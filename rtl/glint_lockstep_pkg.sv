@@ -1,7 +1,7 @@
 // glint_lockstep_pkg: limits, the solver's reset output values, the observation
-// bundle that is delayed and compared, compare groups, trip causes and
-// self-test steps of the glint_lockstep comparator. It stands alone: the
-// comparator needs none of the solver's units or its package.
+// bundle that is delayed and compared, its bit positions, compare groups, trip
+// causes and the walking self-test of the glint_lockstep comparator. It stands
+// alone: the comparator needs none of the solver's units or its package.
 
 // A unit, or the package linted alone, uses only some of these constants;
 // the whole block uses them all.
@@ -21,10 +21,10 @@ package glint_lockstep_pkg;
   localparam int unsigned LS_DELAY_CYCLES_MAX = 8;
   localparam int unsigned LS_DELAY_CYCLES_DEFAULT = 2;
 
-  // Compare groups. The order is the self-test order and, after the
-  // primary's own fail-safe, the cause priority: a solver that fails safe
-  // also raises psen_n and stops its credits in the same cycle, and the
-  // fail-safe group names that root cause rather than its symptoms.
+  // Compare groups. After the primary's own fail-safe, this order is the
+  // cause priority: a solver that fails safe also raises psen_n and stops
+  // its credits in the same cycle, and the fail-safe group names that root
+  // cause rather than its symptoms.
   typedef enum logic [1:0] {
     LS_GROUP_FAIL_SAFE   = 2'd0,
     LS_GROUP_CODE_BUS    = 2'd1,
@@ -44,9 +44,8 @@ package glint_lockstep_pkg;
     LS_LANE_B = 1'b1
   } ls_lane_e;
 
-  // Code-bus group, 24 bits. The address is in the low bits: bit 0, which
-  // the self-test flips, is compared in every cycle, while the code byte is
-  // compared only in cycles in which both solvers fetch (psen_n low on both).
+  // Code-bus group, 24 bits. The code byte is compared only in cycles in
+  // which both solvers fetch (psen_n low on both), the rest in every cycle.
   typedef struct packed {
     ls_data_t code;     // [23:16] byte the solver read from its store
     logic     psen_n;   // [15]
@@ -81,6 +80,26 @@ package glint_lockstep_pkg;
   localparam int unsigned LS_OBS_W = $bits(ls_obs_t);
   localparam int unsigned LS_IN_STREAM_W = $bits(ls_in_stream_t);
 
+  // Bit positions in ls_obs_t: the self-test walks them in this order, and
+  // the failing-bit register names a bit by its position.
+  typedef logic [$clog2(LS_OBS_W)-1:0] ls_bit_t;
+
+  localparam int unsigned LS_OUT_CHANNEL_POS = 1;
+  localparam int unsigned LS_IN_CREDIT_POS = LS_OUT_CHANNEL_POS + LS_OUT_CHANNEL_W;
+  localparam int unsigned LS_CODE_BUS_POS = LS_IN_CREDIT_POS + 1;
+  localparam int unsigned LS_PSEN_N_POS = LS_CODE_BUS_POS + LS_ADDR_W;
+
+  localparam ls_bit_t LS_FAIL_SAFE_BIT = ls_bit_t'(0);
+  localparam ls_bit_t LS_OUT_CHANNEL_LSB = ls_bit_t'(LS_OUT_CHANNEL_POS);
+  localparam ls_bit_t LS_IN_CREDIT_BIT = ls_bit_t'(LS_IN_CREDIT_POS);
+  localparam ls_bit_t LS_CODE_BUS_LSB = ls_bit_t'(LS_CODE_BUS_POS);
+  localparam ls_bit_t LS_PSEN_N_BIT = ls_bit_t'(LS_PSEN_N_POS);
+  localparam ls_bit_t LS_CODE_LSB = ls_bit_t'(LS_PSEN_N_POS + 1);
+  localparam ls_bit_t LS_BIT_LAST = ls_bit_t'(LS_OBS_W - 1);
+  // No bundle has this bit: the failing-bit register's value while no
+  // self-test step has failed.
+  localparam ls_bit_t LS_BIT_NONE = '1;
+
   // The solver's outputs in reset and in its cycle 0. The delay line resets
   // to them, so the comparison is exact from the first cycle after reset.
   localparam ls_addr_t LS_SOLVER_ADDRESS_RESET = '0;
@@ -114,6 +133,7 @@ package glint_lockstep_pkg;
 
   // Trip causes, ordered by priority when several are present in one cycle:
   // the lowest value wins. Kept in cause_o from the first trip until reset.
+  // Every value of the four bits is a cause.
   typedef enum logic [3:0] {
     LS_CAUSE_NONE                   = 4'd0,
     LS_CAUSE_PRIMARY_FAIL_SAFE      = 4'd1,   // primary's fail_safe_o, undelayed
@@ -121,91 +141,61 @@ package glint_lockstep_pkg;
     LS_CAUSE_MISMATCH_CODE_BUS      = 4'd3,
     LS_CAUSE_MISMATCH_IN_CREDIT     = 4'd4,
     LS_CAUSE_MISMATCH_OUT_CHANNEL   = 4'd5,
-    LS_CAUSE_SELFTEST_FAIL_SAFE_A   = 4'd6,   // a lane did not flag its injection
+    LS_CAUSE_SELFTEST_FAIL_SAFE_A   = 4'd6,   // a lane did not flag its injected bit
     LS_CAUSE_SELFTEST_FAIL_SAFE_B   = 4'd7,
     LS_CAUSE_SELFTEST_CODE_BUS_A    = 4'd8,
     LS_CAUSE_SELFTEST_CODE_BUS_B    = 4'd9,
     LS_CAUSE_SELFTEST_IN_CREDIT_A   = 4'd10,
     LS_CAUSE_SELFTEST_IN_CREDIT_B   = 4'd11,
     LS_CAUSE_SELFTEST_OUT_CHANNEL_A = 4'd12,
-    LS_CAUSE_SELFTEST_OUT_CHANNEL_B = 4'd13
+    LS_CAUSE_SELFTEST_OUT_CHANNEL_B = 4'd13,
+    LS_CAUSE_SELFTEST_NO_FETCH_A    = 4'd14,  // a code-byte step met no fetch
+    LS_CAUSE_SELFTEST_NO_FETCH_B    = 4'd15
   } ls_cause_e;
 
-  // Self-test sequencer: one step per lane, group by group, lane A first.
-  // The reset state is the first step, so the power-on self-test runs in
-  // cycles 0 to 7 without a request.
-  typedef enum logic [3:0] {
-    LS_SELFTEST_IDLE          = 4'd0,
-    LS_SELFTEST_FAIL_SAFE_A   = 4'd1,
-    LS_SELFTEST_FAIL_SAFE_B   = 4'd2,
-    LS_SELFTEST_CODE_BUS_A    = 4'd3,
-    LS_SELFTEST_CODE_BUS_B    = 4'd4,
-    LS_SELFTEST_IN_CREDIT_A   = 4'd5,
-    LS_SELFTEST_IN_CREDIT_B   = 4'd6,
-    LS_SELFTEST_OUT_CHANNEL_A = 4'd7,
-    LS_SELFTEST_OUT_CHANNEL_B = 4'd8
+  localparam ls_cause_e LS_CAUSE_SELFTEST_FIRST = LS_CAUSE_SELFTEST_FAIL_SAFE_A;
+
+  // Self-test sequencer: running or idle. The step itself is a lane and a
+  // bundle bit; the reset state is running at the first step, so the
+  // power-on self-test needs no request.
+  typedef enum logic {
+    LS_SELFTEST_IDLE = 1'b0,
+    LS_SELFTEST_RUN  = 1'b1
   } ls_selftest_e;
 
-  localparam ls_selftest_e LS_SELFTEST_FIRST = LS_SELFTEST_FAIL_SAFE_A;
-  localparam ls_selftest_e LS_SELFTEST_LAST = LS_SELFTEST_OUT_CHANNEL_B;
-  localparam int unsigned LS_SELFTEST_STEPS = 8;
+  // One step per bundle bit and lane: 35 in lane A, then 35 in lane B.
+  localparam int unsigned LS_SELFTEST_STEPS = 2 * LS_OBS_W;
 
-  // Cause recorded when group's compare lanes flag a real difference.
-  function automatic ls_cause_e ls_mismatch_cause(input ls_group_e group);
-    case (group)
-      LS_GROUP_FAIL_SAFE: return LS_CAUSE_MISMATCH_FAIL_SAFE;
-      LS_GROUP_CODE_BUS: return LS_CAUSE_MISMATCH_CODE_BUS;
-      LS_GROUP_IN_CREDIT: return LS_CAUSE_MISMATCH_IN_CREDIT;
-      default: return LS_CAUSE_MISMATCH_OUT_CHANNEL;
-    endcase
+  // A code-byte step is checked in a cycle in which both solvers fetch, and
+  // waits for one at most this many cycles, its last included. A running
+  // pair fetches in every cycle, so a step that runs out of the bound means
+  // that neither solver fetched while nothing else tripped.
+  localparam int unsigned LS_SELFTEST_FETCH_WAIT = 16;
+  typedef logic [$clog2(LS_SELFTEST_FETCH_WAIT)-1:0] ls_wait_t;
+  localparam ls_wait_t LS_WAIT_NONE = '0;
+  localparam ls_wait_t LS_WAIT_LAST = ls_wait_t'(LS_SELFTEST_FETCH_WAIT - 1);
+
+  // The compare group a bundle bit belongs to. Each group's bits are
+  // contiguous in ls_obs_t.
+  function automatic ls_group_e ls_bit_group(input ls_bit_t bit_index);
+    if (bit_index == LS_FAIL_SAFE_BIT) begin
+      return LS_GROUP_FAIL_SAFE;
+    end else if (bit_index < LS_IN_CREDIT_BIT) begin
+      return LS_GROUP_OUT_CHANNEL;
+    end else if (bit_index == LS_IN_CREDIT_BIT) begin
+      return LS_GROUP_IN_CREDIT;
+    end
+    return LS_GROUP_CODE_BUS;
   endfunction
 
-  // Cause recorded when the lane under test in a self-test step fails to
-  // flag; LS_CAUSE_NONE when idle.
-  function automatic ls_cause_e ls_selftest_cause(input ls_selftest_e step);
-    case (step)
-      LS_SELFTEST_FAIL_SAFE_A: return LS_CAUSE_SELFTEST_FAIL_SAFE_A;
-      LS_SELFTEST_FAIL_SAFE_B: return LS_CAUSE_SELFTEST_FAIL_SAFE_B;
-      LS_SELFTEST_CODE_BUS_A: return LS_CAUSE_SELFTEST_CODE_BUS_A;
-      LS_SELFTEST_CODE_BUS_B: return LS_CAUSE_SELFTEST_CODE_BUS_B;
-      LS_SELFTEST_IN_CREDIT_A: return LS_CAUSE_SELFTEST_IN_CREDIT_A;
-      LS_SELFTEST_IN_CREDIT_B: return LS_CAUSE_SELFTEST_IN_CREDIT_B;
-      LS_SELFTEST_OUT_CHANNEL_A: return LS_CAUSE_SELFTEST_OUT_CHANNEL_A;
-      LS_SELFTEST_OUT_CHANNEL_B: return LS_CAUSE_SELFTEST_OUT_CHANNEL_B;
-      default: return LS_CAUSE_NONE;
-    endcase
+  // The one bundle bit a lane flips in the step of bit_index.
+  function automatic ls_obs_t ls_bit_mask(input ls_bit_t bit_index);
+    return ls_obs_t'(LS_OBS_W'(1) << bit_index);
   endfunction
 
-  // Groups whose given lane takes the injection in a step: one bit for the
-  // lane under test, none for the other lane and none when idle.
-  function automatic ls_group_vec_t ls_selftest_inject(input ls_selftest_e step,
-                                                       input ls_lane_e lane);
-    ls_group_vec_t inject;
-    inject = '0;
-    case (step)
-      LS_SELFTEST_FAIL_SAFE_A: inject[LS_GROUP_FAIL_SAFE] = (lane == LS_LANE_A);
-      LS_SELFTEST_FAIL_SAFE_B: inject[LS_GROUP_FAIL_SAFE] = (lane == LS_LANE_B);
-      LS_SELFTEST_CODE_BUS_A: inject[LS_GROUP_CODE_BUS] = (lane == LS_LANE_A);
-      LS_SELFTEST_CODE_BUS_B: inject[LS_GROUP_CODE_BUS] = (lane == LS_LANE_B);
-      LS_SELFTEST_IN_CREDIT_A: inject[LS_GROUP_IN_CREDIT] = (lane == LS_LANE_A);
-      LS_SELFTEST_IN_CREDIT_B: inject[LS_GROUP_IN_CREDIT] = (lane == LS_LANE_B);
-      LS_SELFTEST_OUT_CHANNEL_A: inject[LS_GROUP_OUT_CHANNEL] = (lane == LS_LANE_A);
-      LS_SELFTEST_OUT_CHANNEL_B: inject[LS_GROUP_OUT_CHANNEL] = (lane == LS_LANE_B);
-      default: inject = '0;
-    endcase
-    return inject;
-  endfunction
-
-  // Bits a lane flips in its copy of the shadow's bundle: bit 0 of each
-  // injected group (fail_safe, address[0], in_credit, out valid).
-  function automatic ls_obs_t ls_inject_mask(input ls_group_vec_t inject);
-    ls_obs_t mask;
-    mask                     = '0;
-    mask.fail_safe           = inject[LS_GROUP_FAIL_SAFE];
-    mask.code_bus.address[0] = inject[LS_GROUP_CODE_BUS];
-    mask.in_credit           = inject[LS_GROUP_IN_CREDIT];
-    mask.out_channel.valid   = inject[LS_GROUP_OUT_CHANNEL];
-    return mask;
+  // Self-test causes: a step failed or a code-byte step met no fetch.
+  function automatic logic ls_is_selftest_cause(input ls_cause_e cause);
+    return cause >= LS_CAUSE_SELFTEST_FIRST;
   endfunction
 
 endpackage

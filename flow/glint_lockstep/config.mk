@@ -32,11 +32,11 @@ export CORNERS        = slow fast
 export SLOW_LIB_FILES = $(SKY130HD_LIB)/sky130_fd_sc_hd__ss_100C_1v60.lib
 export FAST_LIB_FILES = $(SKY130HD_LIB)/sky130_fd_sc_hd__ff_n40C_1v95.lib
 
-# A fixed floorplan: at the default build the block is 112 flops and a few
-# hundred gates, well under half of this core, with 122 pins on its edge; a
-# core under about 30 um would stop the power grid.
-export DIE_AREA      = 0 0 150 150
-export CORE_AREA     = 10 10 140 140
+# A fixed floorplan: at the default build the block is 126 flops and about
+# 500 cells, some 6,100 um2 after synthesis, near a quarter of this core, with
+# 128 pins on its edge; a core under about 30 um would stop the power grid.
+export DIE_AREA      = 0 0 180 180
+export CORE_AREA     = 10 10 170 170
 export PLACE_DENSITY = 0.6
 
 # The layout shares the build machine with other jobs; four cores are enough
