@@ -26,6 +26,7 @@ module glint_lockstep_harness
     input  logic       selftest_req_i,
     output logic       selftest_done_o,
     output logic       selftest_pass_o,
+    output lsm_bit_t   selftest_bit_o,
     output logic       primary_rst_no,
     output logic       primary_in_valid_o,
     output lsm_data_t  primary_in_data_o,
@@ -74,6 +75,7 @@ module glint_lockstep_harness
       .selftest_req_i      (selftest_req_i),
       .selftest_done_o     (selftest_done_o),
       .selftest_pass_o     (selftest_pass_o),
+      .selftest_bit_o      (selftest_bit_o),
       .primary_rst_no      (primary_rst_no),
       .primary_in_valid_o  (primary_in_valid_o),
       .primary_in_data_o   (primary_in_data_o),
@@ -105,24 +107,42 @@ module glint_lockstep_harness
   lsm_obs_t       obs_primary_delayed;
   lsm_group_vec_t obs_inject_a;
   lsm_group_vec_t obs_inject_b;
+  lsm_obs_t       obs_inject_mask_a;
+  lsm_obs_t       obs_inject_mask_b;
   lsm_group_vec_t obs_flag_a;
   lsm_group_vec_t obs_flag_b;
   logic           obs_trip;
+  logic           obs_check;
+  logic           obs_fetch_timeout;
+  lsm_bit_t       obs_step_bit;
   lsm_group_vec_t obs_mismatch;
   lsm_group_vec_t obs_selftest_fail;
-  lsm_state_t     obs_state;
+  // The sequencer's flops; the state and the lane by their enum names, whose
+  // values the specification leaves to the package.
+  logic           obs_running;
+  logic           obs_lane_b;
+  lsm_bit_t       obs_bit_q;
+  lsm_wait_t      obs_wait_q;
 
   assign obs_primary_obs     = u_dut.primary_obs;
   assign obs_shadow_obs      = u_dut.shadow_obs;
   assign obs_primary_delayed = u_dut.primary_delayed;
   assign obs_inject_a        = u_dut.inject_a;
   assign obs_inject_b        = u_dut.inject_b;
+  assign obs_inject_mask_a   = u_dut.inject_mask_a;
+  assign obs_inject_mask_b   = u_dut.inject_mask_b;
   assign obs_flag_a          = u_dut.flag_a;
   assign obs_flag_b          = u_dut.flag_b;
   assign obs_trip            = u_dut.trip;
+  assign obs_check           = u_dut.selftest_check;
+  assign obs_fetch_timeout   = u_dut.fetch_timeout;
+  assign obs_step_bit        = lsm_bit_t'(u_dut.step_bit);
   assign obs_mismatch        = u_dut.u_control.mismatch;
   assign obs_selftest_fail   = u_dut.u_control.selftest_fail;
-  assign obs_state           = u_dut.u_selftest.state_q;
+  assign obs_running         = u_dut.u_selftest.state_q == glint_lockstep_pkg::LS_SELFTEST_RUN;
+  assign obs_lane_b          = u_dut.u_selftest.lane_q == glint_lockstep_pkg::LS_LANE_B;
+  assign obs_bit_q           = lsm_bit_t'(u_dut.u_selftest.bit_q);
+  assign obs_wait_q          = lsm_wait_t'(u_dut.u_selftest.wait_q);
 
   glint_lockstep_monitor #(
       .DELAY_CYCLES(DELAY_CYCLES)
@@ -140,6 +160,7 @@ module glint_lockstep_harness
       .selftest_req_i      (selftest_req_i),
       .selftest_done_i     (selftest_done_o),
       .selftest_pass_i     (selftest_pass_o),
+      .selftest_bit_i      (selftest_bit_o),
       .primary_rst_ni      (primary_rst_no),
       .primary_in_valid_i  (primary_in_valid_o),
       .primary_in_data_i   (primary_in_data_o),
@@ -155,12 +176,20 @@ module glint_lockstep_harness
       .primary_delayed_i   (obs_primary_delayed),
       .inject_a_i          (obs_inject_a),
       .inject_b_i          (obs_inject_b),
+      .inject_mask_a_i     (obs_inject_mask_a),
+      .inject_mask_b_i     (obs_inject_mask_b),
       .flag_a_i            (obs_flag_a),
       .flag_b_i            (obs_flag_b),
       .trip_i              (obs_trip),
+      .check_i             (obs_check),
+      .fetch_timeout_i     (obs_fetch_timeout),
+      .step_bit_i          (obs_step_bit),
       .mismatch_i          (obs_mismatch),
       .selftest_fail_i     (obs_selftest_fail),
-      .state_i             (obs_state)
+      .running_i           (obs_running),
+      .lane_b_i            (obs_lane_b),
+      .bit_i               (obs_bit_q),
+      .wait_i              (obs_wait_q)
   );
 
   // The bench's checker, handed to the monitor by start_bench at time 0.
@@ -231,11 +260,116 @@ module glint_lockstep_harness
   endtask
 
   // ---------------------------------------------------------------------------
-  // Lane forces
+  // Lane faults (the specification's "Lane faults"): bench forces on a lane's
+  // compare XOR outputs, its fetch qualifier or its flag net
   // ---------------------------------------------------------------------------
 
-  // A bench force on one lane's flag net: the lane goes blind, and the
-  // monitor's model hears of it.
+  // One bit per bundle bit and lane: a set bit holds that XOR output of the
+  // lane at 0. The language forces no bit select of a variable, so a lane
+  // with a blind bit has its whole diff vector forced to its own function,
+  // primary_i xor shadow_copy, with the blind bits at 0; the others follow
+  // their XORs as before.
+  lsm_obs_t blind_a = '0;
+  lsm_obs_t blind_b = '0;
+
+  always @(blind_a[LSM_FAIL_SAFE_BIT+:1]) begin
+    if (blind_a[LSM_FAIL_SAFE_BIT+:1] != '0) begin
+      force u_dut.u_compare.u_lane_fail_safe_a.diff = (u_dut.u_compare.u_lane_fail_safe_a.primary_i ^ u_dut.u_compare.u_lane_fail_safe_a.shadow_copy) & ~blind_a[LSM_FAIL_SAFE_BIT+:1];
+    end else begin
+      release u_dut.u_compare.u_lane_fail_safe_a.diff;
+    end
+  end
+
+  always @(blind_b[LSM_FAIL_SAFE_BIT+:1]) begin
+    if (blind_b[LSM_FAIL_SAFE_BIT+:1] != '0) begin
+      force u_dut.u_compare.u_lane_fail_safe_b.diff = (u_dut.u_compare.u_lane_fail_safe_b.primary_i ^ u_dut.u_compare.u_lane_fail_safe_b.shadow_copy) & ~blind_b[LSM_FAIL_SAFE_BIT+:1];
+    end else begin
+      release u_dut.u_compare.u_lane_fail_safe_b.diff;
+    end
+  end
+
+  always @(blind_a[LSM_OUT_VALID_BIT+:9]) begin
+    if (blind_a[LSM_OUT_VALID_BIT+:9] != '0) begin
+      force u_dut.u_compare.u_lane_out_channel_a.diff = (u_dut.u_compare.u_lane_out_channel_a.primary_i ^ u_dut.u_compare.u_lane_out_channel_a.shadow_copy) & ~blind_a[LSM_OUT_VALID_BIT+:9];
+    end else begin
+      release u_dut.u_compare.u_lane_out_channel_a.diff;
+    end
+  end
+
+  always @(blind_b[LSM_OUT_VALID_BIT+:9]) begin
+    if (blind_b[LSM_OUT_VALID_BIT+:9] != '0) begin
+      force u_dut.u_compare.u_lane_out_channel_b.diff = (u_dut.u_compare.u_lane_out_channel_b.primary_i ^ u_dut.u_compare.u_lane_out_channel_b.shadow_copy) & ~blind_b[LSM_OUT_VALID_BIT+:9];
+    end else begin
+      release u_dut.u_compare.u_lane_out_channel_b.diff;
+    end
+  end
+
+  always @(blind_a[LSM_IN_CREDIT_BIT+:1]) begin
+    if (blind_a[LSM_IN_CREDIT_BIT+:1] != '0) begin
+      force u_dut.u_compare.u_lane_in_credit_a.diff = (u_dut.u_compare.u_lane_in_credit_a.primary_i ^ u_dut.u_compare.u_lane_in_credit_a.shadow_copy) & ~blind_a[LSM_IN_CREDIT_BIT+:1];
+    end else begin
+      release u_dut.u_compare.u_lane_in_credit_a.diff;
+    end
+  end
+
+  always @(blind_b[LSM_IN_CREDIT_BIT+:1]) begin
+    if (blind_b[LSM_IN_CREDIT_BIT+:1] != '0) begin
+      force u_dut.u_compare.u_lane_in_credit_b.diff = (u_dut.u_compare.u_lane_in_credit_b.primary_i ^ u_dut.u_compare.u_lane_in_credit_b.shadow_copy) & ~blind_b[LSM_IN_CREDIT_BIT+:1];
+    end else begin
+      release u_dut.u_compare.u_lane_in_credit_b.diff;
+    end
+  end
+
+  always @(blind_a[LSM_ADDRESS_LSB+:24]) begin
+    if (blind_a[LSM_ADDRESS_LSB+:24] != '0) begin
+      force u_dut.u_compare.u_lane_code_bus_a.diff = (u_dut.u_compare.u_lane_code_bus_a.primary_i ^ u_dut.u_compare.u_lane_code_bus_a.shadow_copy) & ~blind_a[LSM_ADDRESS_LSB+:24];
+    end else begin
+      release u_dut.u_compare.u_lane_code_bus_a.diff;
+    end
+  end
+
+  always @(blind_b[LSM_ADDRESS_LSB+:24]) begin
+    if (blind_b[LSM_ADDRESS_LSB+:24] != '0) begin
+      force u_dut.u_compare.u_lane_code_bus_b.diff = (u_dut.u_compare.u_lane_code_bus_b.primary_i ^ u_dut.u_compare.u_lane_code_bus_b.shadow_copy) & ~blind_b[LSM_ADDRESS_LSB+:24];
+    end else begin
+      release u_dut.u_compare.u_lane_code_bus_b.diff;
+    end
+  end
+
+  // A lane blind on one bundle bit: its XOR output held at 0.
+  task automatic force_bit(input int unsigned lane, input int unsigned obs_bit);
+    if (lane == LSM_LANE_A) blind_a |= bit_mask(obs_bit);
+    else blind_b |= bit_mask(obs_bit);
+    u_monitor.blind_a = blind_a;
+    u_monitor.blind_b = blind_b;
+    // the force process runs before the caller's next check
+    #0;
+  endtask
+
+  task automatic release_bit(input int unsigned lane, input int unsigned obs_bit);
+    if (lane == LSM_LANE_A) blind_a &= ~bit_mask(obs_bit);
+    else blind_b &= ~bit_mask(obs_bit);
+    u_monitor.blind_a = blind_a;
+    u_monitor.blind_b = blind_b;
+    #0;
+  endtask
+
+  // A code-bus lane's fetch qualifier held at "no fetch".
+  task automatic force_fetch(input int unsigned lane);
+    if (lane == LSM_LANE_A) force u_dut.u_compare.u_lane_code_bus_a.g_code_bus.fetch = 1'b0;
+    else force u_dut.u_compare.u_lane_code_bus_b.g_code_bus.fetch = 1'b0;
+    if (lane == LSM_LANE_A) u_monitor.no_fetch_a = 1'b1;
+    else u_monitor.no_fetch_b = 1'b1;
+  endtask
+
+  task automatic release_fetch(input int unsigned lane);
+    if (lane == LSM_LANE_A) release u_dut.u_compare.u_lane_code_bus_a.g_code_bus.fetch;
+    else release u_dut.u_compare.u_lane_code_bus_b.g_code_bus.fetch;
+    if (lane == LSM_LANE_A) u_monitor.no_fetch_a = 1'b0;
+    else u_monitor.no_fetch_b = 1'b0;
+  endtask
+
+  // A whole lane blind: its flag net held at 0.
   task automatic force_lane(input int unsigned group, input int unsigned lane);
     case (LSM_NUM_LANES * group + lane)
       0: force u_dut.u_compare.flag_fail_safe_a = 1'b0;
@@ -405,31 +539,40 @@ module glint_lockstep_harness
   // Self-test cases
   // ---------------------------------------------------------------------------
 
-  // The bit a real difference lands on in a self-test step of the group:
-  // variant 0 the injected bit, 1 another bit of the group, 2 a bit of
-  // another group. Returns 0 where the variant has no such bit.
-  function automatic bit step_case_bit(input int unsigned group, input int unsigned variant,
+  // Table "Length": on a running pair the steps take one cycle each; the
+  // power-on self-test's done and pass rise in the cycle after its last step.
+  localparam int unsigned SELFTEST_LENGTH = LSM_SELFTEST_LENGTH;
+  // The longest passing self-test, which only the unit bench makes.
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned SELFTEST_LENGTH_MAX = LSM_SELFTEST_LENGTH_MAX;
+  /* verilator lint_on UNUSEDPARAM */
+
+  // The bit a real difference lands on in the step of step_bit: variant 0
+  // the injected bit itself, 1 another bit of its group, 2 a bit of another
+  // group. Returns 0 where the variant has no such bit.
+  function automatic bit step_case_bit(input int unsigned step_bit, input int unsigned variant,
                                        output int unsigned obs_bit);
-    obs_bit = 0;
-    if (variant == 0) begin
-      obs_bit = lsm_injected_bit(group);
-    end else if (variant == 1) begin
-      if (group == LSM_GROUP_CODE_BUS) obs_bit = $urandom_range(LSM_OBS_W - 1, LSM_ADDRESS_LSB + 1);
-      else if (group == LSM_GROUP_OUT_CHANNEL)
-        obs_bit = $urandom_range(LSM_IN_CREDIT_BIT - 1, LSM_OUT_DATA_LSB);
-      else return 1'b0;  // a one-bit group has no other bit
-    end else begin
+    int unsigned group;
+    group   = lsm_group_of_bit(step_bit);
+    obs_bit = step_bit;
+    if (variant == 1) begin
+      // a one-bit group has no other bit
+      if (lsm_group_width(group) == 1) return 1'b0;
+      do
+      obs_bit = lsm_group_low_bit(group) + $urandom_range(lsm_group_width(group) - 1, 0);
+      while (obs_bit == step_bit);
+    end else if (variant == 2) begin
       do obs_bit = $urandom_range(LSM_OBS_W - 1, 0); while (lsm_group_of_bit(obs_bit) == group);
     end
     return 1'b1;
   endfunction
 
-  function automatic string step_case_name(input int unsigned step_index, input bit primary_side,
-                                           input int unsigned obs_bit);
+  function automatic string step_case_name(input int unsigned lane, input int unsigned step_bit,
+                                           input bit primary_side, input int unsigned obs_bit);
     return $sformatf(
         "step %s, %s %s",
-        lsm_state_name(
-            lsm_step_of(step_index / LSM_NUM_LANES, step_index % 2)
+        lsm_step_name(
+            1'b1, lane, step_bit
         ),
         side_name(
             primary_side
@@ -445,6 +588,25 @@ module glint_lockstep_harness
   function automatic int unsigned step_flip_cycle(
       input bit primary_side, input int unsigned obs_bit, input int unsigned step_cycle);
     return (primary_side && obs_bit != LSM_FAIL_SAFE_BIT) ? step_cycle - DELAY_CYCLES : step_cycle;
+  endfunction
+
+  // The sequencer idle after a trip: no injection, done high, pass low.
+  function automatic void expect_selftest_idle(input string what);
+    expect_value({what, ": sequencer running"}, 64'(obs_running), 64'(1'b0));
+    expect_value({what, ": inject_mask_a"}, 64'(obs_inject_mask_a), 64'(0));
+    expect_value({what, ": inject_mask_b"}, 64'(obs_inject_mask_b), 64'(0));
+    expect_value({what, ": inject_a"}, 64'(obs_inject_a), 64'(0));
+    expect_value({what, ": inject_b"}, 64'(obs_inject_b), 64'(0));
+    expect_value({what, ": selftest_done_o"}, 64'(selftest_done_o), 64'(1'b1));
+    expect_value({what, ": selftest_pass_o"}, 64'(selftest_pass_o), 64'(1'b0));
+  endfunction
+
+  // A self-test failure: cause, failing bit and the idle sequencer.
+  function automatic void expect_selftest_failure(input string what, input lsm_cause_t cause,
+                                                  input int unsigned obs_bit);
+    expect_cause({what, ": cause_o"}, cause_o, cause);
+    expect_value({what, ": selftest_bit_o"}, 64'(selftest_bit_o), 64'(obs_bit));
+    expect_selftest_idle(what);
   endfunction
 
 endmodule

@@ -1,8 +1,9 @@
 // glint_lockstep_model_pkg: cycle model of the comparator, written from
 // "glint_lockstep: two-channel lockstep comparator" (sections "Cycle model",
 // "Compare groups", "Trips and fail-safe", "Self-test"), with the bundle
-// layout, causes and steps of its tables. It shares nothing with
-// glint_lockstep_pkg, so an encoding that strays from the document shows.
+// layout, causes and steps of its tables, and the lane faults a bench force
+// makes. It shares nothing with glint_lockstep_pkg, so an encoding that
+// strays from the document shows.
 package glint_lockstep_model_pkg;
 
   localparam int unsigned LSM_OBS_W = 35;
@@ -10,7 +11,8 @@ package glint_lockstep_model_pkg;
   localparam int unsigned LSM_ADDRESS_W = 15;
   localparam int unsigned LSM_STREAM_W = 10;
   localparam int unsigned LSM_CAUSE_W = 4;
-  localparam int unsigned LSM_STATE_W = 4;
+  localparam int unsigned LSM_BIT_W = 6;
+  localparam int unsigned LSM_WAIT_W = 4;
   localparam int unsigned LSM_NUM_GROUPS = 4;
   localparam int unsigned LSM_NUM_LANES = 2;
   localparam int unsigned LSM_DELAY_MAX = 8;
@@ -18,7 +20,8 @@ package glint_lockstep_model_pkg;
   typedef logic [LSM_OBS_W-1:0] lsm_obs_t;
   typedef logic [LSM_NUM_GROUPS-1:0] lsm_group_vec_t;
   typedef logic [LSM_CAUSE_W-1:0] lsm_cause_t;
-  typedef logic [LSM_STATE_W-1:0] lsm_state_t;
+  typedef logic [LSM_BIT_W-1:0] lsm_bit_t;
+  typedef logic [LSM_WAIT_W-1:0] lsm_wait_t;
   typedef logic [LSM_DATA_W-1:0] lsm_data_t;
 
   // Bundle bits, from the table of the primary's bundle.
@@ -39,7 +42,8 @@ package glint_lockstep_model_pkg;
   localparam int unsigned LSM_LANE_A = 0;
   localparam int unsigned LSM_LANE_B = 1;
 
-  // Values of the cause register (table "Cause register").
+  // Values of the cause register (table "Cause register"): every value of
+  // the four bits is a cause.
   localparam lsm_cause_t LSM_CAUSE_NONE = 4'd0;
   localparam lsm_cause_t LSM_CAUSE_PRI_FS = 4'd1;
   localparam lsm_cause_t LSM_CAUSE_MM_FS = 4'd2;
@@ -54,19 +58,26 @@ package glint_lockstep_model_pkg;
   localparam lsm_cause_t LSM_CAUSE_ST_IC_B = 4'd11;
   localparam lsm_cause_t LSM_CAUSE_ST_OC_A = 4'd12;
   localparam lsm_cause_t LSM_CAUSE_ST_OC_B = 4'd13;
+  localparam lsm_cause_t LSM_CAUSE_ST_NF_A = 4'd14;
+  localparam lsm_cause_t LSM_CAUSE_ST_NF_B = 4'd15;
 
-  // Sequencer states (table "Steps"): idle, then one step per lane, group by
-  // group, lane A first.
-  localparam lsm_state_t LSM_STATE_IDLE = 4'd0;
-  localparam lsm_state_t LSM_STATE_FS_A = 4'd1;
-  localparam lsm_state_t LSM_STATE_FS_B = 4'd2;
-  localparam lsm_state_t LSM_STATE_CB_A = 4'd3;
-  localparam lsm_state_t LSM_STATE_CB_B = 4'd4;
-  localparam lsm_state_t LSM_STATE_IC_A = 4'd5;
-  localparam lsm_state_t LSM_STATE_IC_B = 4'd6;
-  localparam lsm_state_t LSM_STATE_OC_A = 4'd7;
-  localparam lsm_state_t LSM_STATE_OC_B = 4'd8;
-  localparam int unsigned LSM_SELFTEST_STEPS = 8;
+  // The walking self-test (section "Self-test", table "Steps"): step s
+  // injects bundle bit s mod 35, into lane A for s < 35, then lane B. A
+  // code-byte step waits for a cycle in which both sides fetch, at most
+  // LSM_FETCH_WAIT cycles; its wait count tops out at LSM_FETCH_WAIT - 1.
+  localparam int unsigned LSM_STEPS_PER_LANE = LSM_OBS_W;
+  localparam int unsigned LSM_SELFTEST_STEPS = LSM_NUM_LANES * LSM_STEPS_PER_LANE;
+  localparam int unsigned LSM_FETCH_WAIT = 16;
+  localparam int unsigned LSM_CODE_STEPS = LSM_NUM_LANES * LSM_DATA_W;
+  // Table "Length": a running pair, and every code-byte step checked in its
+  // 16th cycle. The lockstep benches measure them; the gate bench's vectors,
+  // which also use this package, do not.
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned LSM_SELFTEST_LENGTH = LSM_SELFTEST_STEPS;
+  localparam int unsigned LSM_SELFTEST_LENGTH_MAX =
+      LSM_SELFTEST_STEPS + LSM_CODE_STEPS * (LSM_FETCH_WAIT - 1);
+  /* verilator lint_on UNUSEDPARAM */
+  localparam lsm_bit_t LSM_BIT_NONE = 6'h3F;
 
   // Solver outputs in reset and in its cycle 0: psen_n high, all else zero.
   // The code byte is not defined then; zero is the delay line's value.
@@ -95,14 +106,28 @@ package glint_lockstep_model_pkg;
     return LSM_GROUP_CODE_BUS;
   endfunction
 
-  // The group's bit 0, which a lane under test flips.
-  function automatic int unsigned lsm_injected_bit(int unsigned group);
+  // A group's lowest bundle bit (its bit 0) and its width: group bit k is
+  // bundle bit low + k.
+  function automatic int unsigned lsm_group_low_bit(int unsigned group);
     case (group)
       LSM_GROUP_FAIL_SAFE: return LSM_FAIL_SAFE_BIT;
       LSM_GROUP_CODE_BUS: return LSM_ADDRESS_LSB;
       LSM_GROUP_IN_CREDIT: return LSM_IN_CREDIT_BIT;
       default: return LSM_OUT_VALID_BIT;
     endcase
+  endfunction
+
+  function automatic int unsigned lsm_group_width(int unsigned group);
+    case (group)
+      LSM_GROUP_FAIL_SAFE: return 1;
+      LSM_GROUP_CODE_BUS: return LSM_ADDRESS_W + 1 + LSM_DATA_W;
+      LSM_GROUP_IN_CREDIT: return 1;
+      default: return 1 + LSM_DATA_W;
+    endcase
+  endfunction
+
+  function automatic bit lsm_is_code_bit(int unsigned obs_bit);
+    return obs_bit >= LSM_CODE_LSB;
   endfunction
 
   function automatic lsm_cause_t lsm_mismatch_cause(int unsigned group);
@@ -123,56 +148,29 @@ package glint_lockstep_model_pkg;
     endcase
   endfunction
 
-  // The step that tests a lane, and the lane a step tests.
-  function automatic lsm_state_t lsm_step_of(int unsigned group, int unsigned lane);
-    case (group)
-      LSM_GROUP_FAIL_SAFE: return (lane == LSM_LANE_A) ? LSM_STATE_FS_A : LSM_STATE_FS_B;
-      LSM_GROUP_CODE_BUS: return (lane == LSM_LANE_A) ? LSM_STATE_CB_A : LSM_STATE_CB_B;
-      LSM_GROUP_IN_CREDIT: return (lane == LSM_LANE_A) ? LSM_STATE_IC_A : LSM_STATE_IC_B;
-      default: return (lane == LSM_LANE_A) ? LSM_STATE_OC_A : LSM_STATE_OC_B;
-    endcase
+  function automatic lsm_cause_t lsm_no_fetch_cause(int unsigned lane);
+    return (lane == LSM_LANE_A) ? LSM_CAUSE_ST_NF_A : LSM_CAUSE_ST_NF_B;
   endfunction
 
-  function automatic bit lsm_is_step(lsm_state_t state);
-    return state >= LSM_STATE_FS_A && state <= LSM_STATE_OC_B;
+  function automatic bit lsm_is_selftest_cause(lsm_cause_t cause);
+    return cause >= LSM_CAUSE_ST_FS_A;
   endfunction
 
-  function automatic int unsigned lsm_step_group(lsm_state_t state);
-    case (state)
-      LSM_STATE_FS_A, LSM_STATE_FS_B: return LSM_GROUP_FAIL_SAFE;
-      LSM_STATE_CB_A, LSM_STATE_CB_B: return LSM_GROUP_CODE_BUS;
-      LSM_STATE_IC_A, LSM_STATE_IC_B: return LSM_GROUP_IN_CREDIT;
-      default: return LSM_GROUP_OUT_CHANNEL;
-    endcase
+  // Step numbering of the table "Steps".
+  function automatic int unsigned lsm_step_index(int unsigned lane, int unsigned obs_bit);
+    return lane * LSM_STEPS_PER_LANE + obs_bit;
   endfunction
 
-  function automatic int unsigned lsm_step_lane(lsm_state_t state);
-    case (state)
-      LSM_STATE_FS_A, LSM_STATE_CB_A, LSM_STATE_IC_A, LSM_STATE_OC_A: return LSM_LANE_A;
-      default: return LSM_LANE_B;
-    endcase
+  function automatic int unsigned lsm_step_lane(int unsigned step);
+    return step / LSM_STEPS_PER_LANE;
   endfunction
 
-  // Steps run in the table's order, one per cycle; the last returns to idle.
-  function automatic lsm_state_t lsm_next_step(lsm_state_t state);
-    case (state)
-      LSM_STATE_FS_A: return LSM_STATE_FS_B;
-      LSM_STATE_FS_B: return LSM_STATE_CB_A;
-      LSM_STATE_CB_A: return LSM_STATE_CB_B;
-      LSM_STATE_CB_B: return LSM_STATE_IC_A;
-      LSM_STATE_IC_A: return LSM_STATE_IC_B;
-      LSM_STATE_IC_B: return LSM_STATE_OC_A;
-      LSM_STATE_OC_A: return LSM_STATE_OC_B;
-      default: return LSM_STATE_IDLE;
-    endcase
+  function automatic int unsigned lsm_step_bit(int unsigned step);
+    return step % LSM_STEPS_PER_LANE;
   endfunction
 
-  // Groups whose lane takes the injection in a state: one bit at most.
-  function automatic lsm_group_vec_t lsm_inject_of(lsm_state_t state, int unsigned lane);
-    lsm_group_vec_t inject;
-    inject = '0;
-    if (lsm_is_step(state) && lsm_step_lane(state) == lane) inject[lsm_step_group(state)] = 1'b1;
-    return inject;
+  function automatic string lsm_lane_name(int unsigned lane);
+    return (lane == LSM_LANE_A) ? "A" : "B";
   endfunction
 
   function automatic string lsm_cause_name(lsm_cause_t cause);
@@ -191,23 +189,14 @@ package glint_lockstep_model_pkg;
       LSM_CAUSE_ST_IC_B: return "ST_IC_B";
       LSM_CAUSE_ST_OC_A: return "ST_OC_A";
       LSM_CAUSE_ST_OC_B: return "ST_OC_B";
-      default: return $sformatf("undefined %0d", cause);
+      LSM_CAUSE_ST_NF_A: return "ST_NF_A";
+      default: return "ST_NF_B";
     endcase
   endfunction
 
-  function automatic string lsm_state_name(lsm_state_t state);
-    case (state)
-      LSM_STATE_IDLE: return "IDLE";
-      LSM_STATE_FS_A: return "FS_A";
-      LSM_STATE_FS_B: return "FS_B";
-      LSM_STATE_CB_A: return "CB_A";
-      LSM_STATE_CB_B: return "CB_B";
-      LSM_STATE_IC_A: return "IC_A";
-      LSM_STATE_IC_B: return "IC_B";
-      LSM_STATE_OC_A: return "OC_A";
-      LSM_STATE_OC_B: return "OC_B";
-      default: return $sformatf("undefined %0d", state);
-    endcase
+  function automatic string lsm_step_name(logic running, int unsigned lane, int unsigned obs_bit);
+    if (!running) return "idle";
+    return $sformatf("%s/%0d", lsm_lane_name(lane), obs_bit);
   endfunction
 
   function automatic string lsm_group_name(int unsigned group);
@@ -245,8 +234,11 @@ package glint_lockstep_model_pkg;
     return obs;
   endfunction
 
-  // What the model takes in one cycle: the comparator's inputs and the lanes
-  // that a bench force holds quiet (a forced flag net reads 0).
+  // What the model takes in one cycle: the comparator's inputs and the lane
+  // faults of the bench's forces (section "Lane faults"): the compare XOR
+  // outputs held at 0 per lane, by bundle bit (blind); the code-bus lane's
+  // fetch qualifier held at 0 (no_fetch); a lane's flag net held at 0
+  // (quiet), by group.
   typedef struct packed {
     logic           rst_n;
     logic           in_valid;
@@ -255,6 +247,10 @@ package glint_lockstep_model_pkg;
     logic           selftest_req;
     lsm_obs_t       primary_obs;
     lsm_obs_t       shadow_obs;
+    lsm_obs_t       blind_a;
+    lsm_obs_t       blind_b;
+    logic           no_fetch_a;
+    logic           no_fetch_b;
     lsm_group_vec_t quiet_a;
     lsm_group_vec_t quiet_b;
   } lsm_inputs_t;
@@ -276,6 +272,7 @@ package glint_lockstep_model_pkg;
     lsm_cause_t cause;
     logic       selftest_done;
     logic       selftest_pass;
+    lsm_bit_t   selftest_bit;
   } lsm_outputs_t;
 
   // The specification's observation nets in the evaluated cycle, and the
@@ -284,13 +281,21 @@ package glint_lockstep_model_pkg;
     lsm_obs_t       primary_delayed;
     lsm_group_vec_t inject_a;
     lsm_group_vec_t inject_b;
+    lsm_obs_t       inject_mask_a;
+    lsm_obs_t       inject_mask_b;
     lsm_group_vec_t flag_a;
     lsm_group_vec_t flag_b;
     lsm_group_vec_t mismatch;
     lsm_group_vec_t selftest_fail;
+    logic           check;
+    logic           fetch_timeout;
+    lsm_bit_t       step_bit;
     logic           trip;
     lsm_cause_t     trip_cause;
-    lsm_state_t     state;
+    logic           running;
+    logic           lane;
+    lsm_bit_t       bit_index;
+    lsm_wait_t      wait_count;
     logic           request_taken;
   } lsm_nets_t;
 
@@ -309,9 +314,14 @@ package glint_lockstep_model_pkg;
     local int unsigned edges_released;
     local logic fail_safe_q;
     local lsm_cause_t cause_q;
+    local lsm_bit_t selftest_bit_q;
     local logic out_valid_q;
     local lsm_data_t out_data_q;
-    local lsm_state_t state_q;
+    // The sequencer's step: running, lane, bundle bit, wait count.
+    local logic running_q;
+    local int unsigned lane_q;
+    local int unsigned bit_q;
+    local int unsigned wait_q;
     local logic done_q;
     local logic pass_q;
 
@@ -325,12 +335,21 @@ package glint_lockstep_model_pkg;
     // Cycles since the reset release: cycle 0 is the first that ends with an
     // edge at which rst_ni is high.
     int unsigned cycle;
+    // Cycles the current self-test has run, from its first step.
+    int unsigned selftest_cycles;
 
     function new(int unsigned delay);
       if (delay > LSM_DELAY_MAX) $fatal(1, "glint_lockstep_model: DELAY_CYCLES %0d", delay);
       delay_cycles = delay;
       inputs = '0;
       reset();
+    endfunction
+
+    local function void go_idle();
+      running_q = 1'b0;
+      lane_q = LSM_LANE_A;
+      bit_q = 0;
+      wait_q = 0;
     endfunction
 
     function void reset();
@@ -343,13 +362,16 @@ package glint_lockstep_model_pkg;
       edges_released = 0;
       fail_safe_q = 1'b0;
       cause_q = LSM_CAUSE_NONE;
+      selftest_bit_q = LSM_BIT_NONE;
       out_valid_q = 1'b0;
       out_data_q = '0;
-      // the power-on self-test needs no request
-      state_q = LSM_STATE_FS_A;
+      // the power-on self-test needs no request: step 0 runs from reset
+      go_idle();
+      running_q = 1'b1;
       done_q = 1'b0;
       pass_q = 1'b0;
       cycle = 0;
+      selftest_cycles = 0;
     endfunction
 
     // A primary flit sent and not yet released: in the delay line, or with
@@ -364,13 +386,26 @@ package glint_lockstep_model_pkg;
       return fail_safe_q;
     endfunction
 
-    function lsm_state_t state();
-      return state_q;
+    function logic running();
+      return running_q;
+    endfunction
+
+    function int unsigned step_lane();
+      return lane_q;
+    endfunction
+
+    function int unsigned step_bit();
+      return bit_q;
+    endfunction
+
+    // The step number of the table, or -1 while idle.
+    function int step_number();
+      return running_q ? int'(lsm_step_index(lane_q, bit_q)) : -1;
     endfunction
 
     local function lsm_cause_t priority_cause(logic primary_fail_safe, lsm_group_vec_t mismatch,
                                               lsm_group_vec_t selftest_fail,
-                                              lsm_group_vec_t inject_b);
+                                              lsm_group_vec_t inject_b, logic fetch_timeout);
       // lowest value wins
       if (primary_fail_safe) return LSM_CAUSE_PRI_FS;
       for (int unsigned group = 0; group < LSM_NUM_GROUPS; group++) begin
@@ -381,17 +416,22 @@ package glint_lockstep_model_pkg;
           return lsm_selftest_cause(group, inject_b[group] ? LSM_LANE_B : LSM_LANE_A);
         end
       end
+      if (fetch_timeout) return lsm_no_fetch_cause(lane_q);
       return LSM_CAUSE_NONE;
     endfunction
 
     function void evaluate(lsm_inputs_t now);
       lsm_obs_t primary_delayed;
-      lsm_obs_t shadow_lane[LSM_NUM_LANES];
+      lsm_obs_t shadow_copy[LSM_NUM_LANES];
+      lsm_obs_t inject_mask[LSM_NUM_LANES];
       lsm_group_vec_t inject[LSM_NUM_LANES];
       lsm_group_vec_t flag[LSM_NUM_LANES];
       lsm_group_vec_t quiet[LSM_NUM_LANES];
+      lsm_obs_t blind[LSM_NUM_LANES];
+      logic no_fetch[LSM_NUM_LANES];
       logic [LSM_STREAM_W-1:0] stream_now;
       logic [LSM_STREAM_W-1:0] shadow_stream;
+      logic code_step;
       logic both_fetch;
 
       inputs = now;
@@ -399,24 +439,35 @@ package glint_lockstep_model_pkg;
       primary_delayed = (delay_cycles == 0) ? now.primary_obs : primary_line[delay_cycles-1];
       shadow_stream = (delay_cycles == 0) ? stream_now : stream_line[delay_cycles-1];
 
-      inject[LSM_LANE_A] = lsm_inject_of(state_q, LSM_LANE_A);
-      inject[LSM_LANE_B] = lsm_inject_of(state_q, LSM_LANE_B);
+      code_step = running_q && lsm_is_code_bit(bit_q);
+      both_fetch = !primary_delayed[LSM_PSEN_N_BIT] && !now.shadow_obs[LSM_PSEN_N_BIT];
+      nets.check = !code_step || both_fetch;
+      nets.fetch_timeout = code_step && !both_fetch && wait_q == LSM_FETCH_WAIT - 1;
+
       quiet[LSM_LANE_A] = now.quiet_a;
       quiet[LSM_LANE_B] = now.quiet_b;
-      both_fetch = !primary_delayed[LSM_PSEN_N_BIT] && !now.shadow_obs[LSM_PSEN_N_BIT];
+      blind[LSM_LANE_A] = now.blind_a;
+      blind[LSM_LANE_B] = now.blind_b;
+      no_fetch[LSM_LANE_A] = now.no_fetch_a;
+      no_fetch[LSM_LANE_B] = now.no_fetch_b;
       for (int unsigned lane = 0; lane < LSM_NUM_LANES; lane++) begin
         lsm_obs_t difference;
-        shadow_lane[lane] = now.shadow_obs;
-        for (int unsigned group = 0; group < LSM_NUM_GROUPS; group++) begin
-          if (inject[lane][group]) begin
-            shadow_lane[lane][lsm_injected_bit(group)] = !now.shadow_obs[lsm_injected_bit(group)];
-          end
+        logic fetch;
+        inject_mask[lane] = '0;
+        inject[lane] = '0;
+        if (running_q && lane_q == lane) begin
+          inject_mask[lane][bit_q] = 1'b1;
+          inject[lane][lsm_group_of_bit(bit_q)] = 1'b1;
         end
-        difference = primary_delayed ^ shadow_lane[lane];
+        shadow_copy[lane] = now.shadow_obs ^ inject_mask[lane];
+        // the lane's own qualifier reads the lane's copy
+        fetch = !primary_delayed[LSM_PSEN_N_BIT] && !shadow_copy[lane][LSM_PSEN_N_BIT] &&
+            !no_fetch[lane];
+        difference = (primary_delayed ^ shadow_copy[lane]) & ~blind[lane];
         for (int unsigned group = 0; group < LSM_NUM_GROUPS; group++) begin
           lsm_obs_t compared;
           compared = lsm_group_bits(group);
-          if (group == LSM_GROUP_CODE_BUS && both_fetch) compared |= LSM_CODE_BITS;
+          if (group == LSM_GROUP_CODE_BUS && fetch) compared |= LSM_CODE_BITS;
           flag[lane][group] = |(difference & compared) && !quiet[lane][group];
         end
       end
@@ -424,22 +475,32 @@ package glint_lockstep_model_pkg;
       nets.primary_delayed = primary_delayed;
       nets.inject_a = inject[LSM_LANE_A];
       nets.inject_b = inject[LSM_LANE_B];
+      nets.inject_mask_a = inject_mask[LSM_LANE_A];
+      nets.inject_mask_b = inject_mask[LSM_LANE_B];
       nets.flag_a = flag[LSM_LANE_A];
       nets.flag_b = flag[LSM_LANE_B];
       for (int unsigned group = 0; group < LSM_NUM_GROUPS; group++) begin
-        // the lane under test is left out; its twin keeps comparing
-        if (nets.inject_a[group]) nets.mismatch[group] = nets.flag_b[group];
-        else if (nets.inject_b[group]) nets.mismatch[group] = nets.flag_a[group];
-        else nets.mismatch[group] = nets.flag_a[group] || nets.flag_b[group];
-        nets.selftest_fail[group] = (nets.inject_a[group] && !nets.flag_a[group]) ||
-            (nets.inject_b[group] && !nets.flag_b[group]);
+        // the lane under test stands aside; its twin keeps comparing
+        nets.mismatch[group] = (nets.flag_a[group] && !nets.inject_a[group]) ||
+            (nets.flag_b[group] && !nets.inject_b[group]);
+        nets.selftest_fail[group] = nets.check && ((nets.inject_a[group] && !nets.flag_a[group]) ||
+                                                   (nets.inject_b[group] && !nets.flag_b[group]));
       end
-      nets.trip = now.primary_obs[LSM_FAIL_SAFE_BIT] || (|nets.mismatch) || (|nets.selftest_fail);
-      nets.trip_cause = priority_cause(now.primary_obs[LSM_FAIL_SAFE_BIT], nets.mismatch,
-                                       nets.selftest_fail, nets.inject_b);
-      nets.state = state_q;
-      nets.request_taken = now.selftest_req && state_q == LSM_STATE_IDLE && !fail_safe_q &&
-          !nets.trip;
+      nets.trip = now.primary_obs[LSM_FAIL_SAFE_BIT] || (|nets.mismatch) ||
+          (|nets.selftest_fail) || nets.fetch_timeout;
+      nets.trip_cause = priority_cause(
+          now.primary_obs[LSM_FAIL_SAFE_BIT],
+          nets.mismatch,
+          nets.selftest_fail,
+          nets.inject_b,
+          nets.fetch_timeout
+      );
+      nets.step_bit = lsm_bit_t'(running_q ? bit_q : 0);
+      nets.running = running_q;
+      nets.lane = lane_q[0];
+      nets.bit_index = lsm_bit_t'(bit_q);
+      nets.wait_count = lsm_wait_t'(wait_q);
+      nets.request_taken = now.selftest_req && !running_q && !fail_safe_q && !nets.trip;
 
       outputs.primary_rst_n = now.rst_n;
       outputs.primary_in_valid = now.in_valid;
@@ -454,34 +515,57 @@ package glint_lockstep_model_pkg;
       outputs.cause = cause_q;
       outputs.selftest_done = done_q;
       outputs.selftest_pass = pass_q;
+      outputs.selftest_bit = selftest_bit_q;
     endfunction
 
     // The edge that ends the evaluated cycle, rst_ni high at it.
     function void clock_edge();
       logic released;
-      lsm_state_t state_next;
       logic stop;
+      logic code_step;
+      logic last_step;
       if (!inputs.rst_n) begin
         reset();
         return;
       end
       stop = nets.trip || fail_safe_q;
       released = nets.primary_delayed[LSM_OUT_VALID_BIT] && !stop;
-      if (fail_safe_q) state_next = LSM_STATE_IDLE;
-      else if (nets.trip) state_next = LSM_STATE_IDLE;
-      else if (state_q == LSM_STATE_IDLE)
-        state_next = inputs.selftest_req ? LSM_STATE_FS_A : state_q;
-      else state_next = lsm_next_step(state_q);
+      code_step = running_q && lsm_is_code_bit(bit_q);
+      last_step = running_q && lane_q == LSM_LANE_B && bit_q == LSM_STEPS_PER_LANE - 1;
 
       if (stop) pass_q = 1'b0;
       else if (nets.request_taken) pass_q = 1'b0;
-      else if (state_q == LSM_STATE_OC_B) pass_q = 1'b1;
-      if (!fail_safe_q) cause_q = nets.trip ? nets.trip_cause : LSM_CAUSE_NONE;
+      else if (last_step && nets.check) pass_q = 1'b1;
+      if (!fail_safe_q) begin
+        cause_q = nets.trip ? nets.trip_cause : LSM_CAUSE_NONE;
+        selftest_bit_q = (nets.trip && lsm_is_selftest_cause(nets.trip_cause)) ? lsm_bit_t'(bit_q) :
+            LSM_BIT_NONE;
+      end
       fail_safe_q = fail_safe_q || nets.trip;
       out_valid_q = released;
       if (released) out_data_q = nets.primary_delayed[LSM_OUT_DATA_LSB+:LSM_DATA_W];
-      state_q = state_next;
-      done_q  = (state_next == LSM_STATE_IDLE);
+
+      if (running_q) selftest_cycles++;
+      if (stop) begin
+        go_idle();
+      end else if (!running_q) begin
+        if (inputs.selftest_req) begin
+          running_q = 1'b1;
+          selftest_cycles = 0;
+        end
+      end else if (code_step && !nets.check) begin
+        wait_q++;
+      end else if (last_step) begin
+        go_idle();
+      end else if (bit_q == LSM_STEPS_PER_LANE - 1) begin
+        lane_q = LSM_LANE_B;
+        bit_q  = 0;
+        wait_q = 0;
+      end else begin
+        bit_q++;
+        wait_q = 0;
+      end
+      done_q = !running_q;
 
       if (delay_cycles != 0) begin
         primary_line.push_front(inputs.primary_obs);

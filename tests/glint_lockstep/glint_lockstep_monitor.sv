@@ -23,6 +23,7 @@ module glint_lockstep_monitor
     input logic           selftest_req_i,
     input logic           selftest_done_i,
     input logic           selftest_pass_i,
+    input lsm_bit_t       selftest_bit_i,
     // primary port group
     input logic           primary_rst_ni,
     input logic           primary_in_valid_i,
@@ -42,21 +43,36 @@ module glint_lockstep_monitor
     input lsm_obs_t       primary_delayed_i,
     input lsm_group_vec_t inject_a_i,
     input lsm_group_vec_t inject_b_i,
+    input lsm_obs_t       inject_mask_a_i,
+    input lsm_obs_t       inject_mask_b_i,
     input lsm_group_vec_t flag_a_i,
     input lsm_group_vec_t flag_b_i,
     input logic           trip_i,
+    input logic           check_i,
+    input logic           fetch_timeout_i,
+    input lsm_bit_t       step_bit_i,
     input lsm_group_vec_t mismatch_i,
     input lsm_group_vec_t selftest_fail_i,
-    input lsm_state_t     state_i
+    // the sequencer: running, lane B, bundle bit, wait count
+    input logic           running_i,
+    input logic           lane_b_i,
+    input lsm_bit_t       bit_i,
+    input lsm_wait_t      wait_i
 );
 
   localparam int unsigned RELEASE_LATENCY = DELAY_CYCLES + 1;
-  localparam int unsigned POWER_ON_PASS_CYCLE = 8;
+  localparam int unsigned POWER_ON_PASS_CYCLE = LSM_SELFTEST_LENGTH;
 
   // Set by the bench before the first clock edge.
   glint_bench_checker checks;
   glint_lockstep_model model;
-  // Lanes a bench force holds quiet, kept up to date by the bench's force task.
+  // The lane faults the bench's forces hold, kept up to date by the harness's
+  // force tasks: XOR outputs at 0 by bundle bit, fetch qualifiers at 0, flag
+  // nets at 0 by group.
+  lsm_obs_t blind_a = '0;
+  lsm_obs_t blind_b = '0;
+  logic no_fetch_a = 1'b0;
+  logic no_fetch_b = 1'b0;
   lsm_group_vec_t quiet_a = '0;
   lsm_group_vec_t quiet_b = '0;
   // Checks start with the first reset: before it the flops are random.
@@ -74,6 +90,9 @@ module glint_lockstep_monitor
   int unsigned mismatch_cycle[LSM_NUM_GROUPS];
   int unsigned pass_rise_count;
   int unsigned pass_rise_cycle;
+  // The model's count of cycles the self-test ran, at the last rise of pass.
+  int unsigned pass_length;
+  int unsigned pass_length_max;
   int unsigned segment_releases;
 
   // Measured since time 0.
@@ -134,12 +153,6 @@ module glint_lockstep_monitor
     end
   endfunction
 
-  function automatic void check_state(string name, lsm_state_t actual, lsm_state_t expected);
-    checks.check_count++;
-    if (actual !== expected) begin
-      checks.report_mismatch(name, lsm_state_name(actual), lsm_state_name(expected));
-    end
-  endfunction
 
   function automatic void segment_reset();
     trip_seen = 1'b0;
@@ -153,6 +166,7 @@ module glint_lockstep_monitor
     end
     pass_rise_count = 0;
     pass_rise_cycle = 0;
+    pass_length = 0;
     segment_releases = 0;
     release_run = 0;
     primary_flits_q.delete();
@@ -167,6 +181,10 @@ module glint_lockstep_monitor
     now.selftest_req = selftest_req_i;
     now.primary_obs = primary_bundle_i;
     now.shadow_obs = shadow_bundle_i;
+    now.blind_a = blind_a;
+    now.blind_b = blind_b;
+    now.no_fetch_a = no_fetch_a;
+    now.no_fetch_b = no_fetch_b;
     now.quiet_a = quiet_a;
     now.quiet_b = quiet_b;
     return now;
@@ -191,6 +209,7 @@ module glint_lockstep_monitor
     check_cause("cause_o", cause_i, expected.cause);
     check_value("selftest_done_o", 64'(selftest_done_i), 64'(expected.selftest_done));
     check_value("selftest_pass_o", 64'(selftest_pass_i), 64'(expected.selftest_pass));
+    check_value("selftest_bit_o", 64'(selftest_bit_i), 64'(expected.selftest_bit));
   endfunction
 
   function automatic void compare_nets();
@@ -207,12 +226,20 @@ module glint_lockstep_monitor
     check_value("primary_delayed", 64'(primary_delayed_i), 64'(expected.primary_delayed));
     check_value("inject_a", 64'(inject_a_i), 64'(expected.inject_a));
     check_value("inject_b", 64'(inject_b_i), 64'(expected.inject_b));
+    check_value("inject_mask_a", 64'(inject_mask_a_i), 64'(expected.inject_mask_a));
+    check_value("inject_mask_b", 64'(inject_mask_b_i), 64'(expected.inject_mask_b));
     check_value("flag_a", 64'(flag_a_i), 64'(expected.flag_a));
     check_value("flag_b", 64'(flag_b_i), 64'(expected.flag_b));
     check_value("u_control.mismatch", 64'(mismatch_i), 64'(expected.mismatch));
     check_value("u_control.selftest_fail", 64'(selftest_fail_i), 64'(expected.selftest_fail));
+    check_value("selftest_check", 64'(check_i), 64'(expected.check));
+    check_value("fetch_timeout", 64'(fetch_timeout_i), 64'(expected.fetch_timeout));
+    check_value("step_bit", 64'(step_bit_i), 64'(expected.step_bit));
     check_value("trip", 64'(trip_i), 64'(expected.trip));
-    check_state("u_selftest.state_q", state_i, expected.state);
+    check_value("u_selftest.state_q is RUN", 64'(running_i), 64'(expected.running));
+    check_value("u_selftest.lane_q is B", 64'(lane_b_i), 64'(expected.lane));
+    check_value("u_selftest.bit_q", 64'(bit_i), 64'(expected.bit_index));
+    check_value("u_selftest.wait_q", 64'(wait_i), 64'(expected.wait_count));
   endfunction
 
   // The release rule from the ports alone: each primary flit leaves exactly
@@ -305,6 +332,8 @@ module glint_lockstep_monitor
       if (selftest_pass_i === 1'b1 && pass_prev_q !== 1'b1) begin
         pass_rise_count++;
         pass_rise_cycle = model.cycle;
+        pass_length = model.selftest_cycles;
+        if (pass_length > pass_length_max) pass_length_max = pass_length;
       end
     end
     pass_prev_q = selftest_pass_i;
@@ -317,6 +346,7 @@ module glint_lockstep_monitor
     resets_in_fail_safe_seen = 0;
     resets_flit_in_delay = 0;
     resets_flit_in_delay_seen = 0;
+    pass_length_max = 0;
     model = new(DELAY_CYCLES);
     segment_reset();
     forever begin
@@ -381,8 +411,22 @@ module glint_lockstep_monitor
   else checks.report_error("selftest_pass_o without selftest_done_o");
 
   a_pass_healthy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) selftest_pass_i |-> !fail_safe_i)
-  else checks.report_error("selftest_pass_o while fail_safe_o");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      selftest_pass_i |-> !fail_safe_i && selftest_bit_i == LSM_BIT_NONE)
+  else checks.report_error("selftest_pass_o while fail_safe_o or with a failing bit");
+
+  // The failing bit names a bundle bit exactly while the cause is a
+  // self-test's, and holds in fail-safe.
+  a_bit_iff_selftest_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (selftest_bit_i != LSM_BIT_NONE) == lsm_is_selftest_cause(
+      cause_i
+  ) && (selftest_bit_i == LSM_BIT_NONE || selftest_bit_i < LSM_BIT_W'(LSM_OBS_W)))
+  else checks.report_error("selftest_bit_o disagrees with cause_o or is out of range");
+
+  a_bit_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fail_safe_i |=> $stable(selftest_bit_i))
+  else checks.report_error("selftest_bit_o changed in fail-safe");
 
   // Release handshake: a flit leaves only one cycle after a matched
   // comparison of a valid delayed primary flit, with that flit's data.
@@ -406,6 +450,7 @@ module glint_lockstep_monitor
   a_reset_outputs :
   assert property (@(posedge clk_i) !rst_ni && armed |-> !out_valid_i && out_data_i == '0 &&
       !fail_safe_i && cause_i == LSM_CAUSE_NONE && !selftest_done_i && !selftest_pass_i &&
+      selftest_bit_i == LSM_BIT_NONE &&
       (DELAY_CYCLES == 0 || (!shadow_in_valid_i && shadow_in_data_i == '0 && !shadow_out_credit_i)))
   else checks.report_error("outputs not at their reset values in reset");
 
@@ -418,39 +463,42 @@ module glint_lockstep_monitor
   logic in_step;
   logic injected_difference;
   logic code_bytes_differ;
+  logic code_step;
+  logic last_step;
   int unsigned sources_now;
-  lsm_group_vec_t under_test;
   logic request_taken_q;
 
   assign trip_cycle_now = trip_i && !fail_safe_i;
   assign taken_now = selftest_req_i && selftest_done_i && !fail_safe_i && !trip_i;
-  assign in_step = state_i != LSM_STATE_IDLE;
-  assign under_test = inject_a_i | inject_b_i;
-  assign sources_now = $countones({primary_fail_safe, mismatch_i, selftest_fail_i});
+  assign in_step = running_i;
+  assign sources_now = $countones(
+      {primary_fail_safe, mismatch_i, selftest_fail_i, fetch_timeout_i}
+  );
   assign code_bytes_differ = primary_delayed_i[LSM_CODE_LSB+:LSM_DATA_W]
       != shadow_obs_i[LSM_CODE_LSB+:LSM_DATA_W];
-  always_comb begin
-    injected_difference = 1'b0;
-    for (int unsigned group = 0; group < LSM_NUM_GROUPS; group++) begin
-      if (under_test[group] && primary_delayed_i[lsm_injected_bit(
-              group
-          )] != shadow_obs_i[lsm_injected_bit(
-              group
-          )]) begin
-        injected_difference = 1'b1;
-      end
-    end
-  end
+  assign code_step = running_i && bit_i >= LSM_BIT_W'(LSM_CODE_LSB);
+  assign last_step = running_i && lane_b_i && bit_i == LSM_BIT_W'(LSM_OBS_W - 1);
+  // a real difference on the bit the lane under test flips
+  assign injected_difference = running_i && bit_i < LSM_BIT_W'(LSM_OBS_W) &&
+      primary_delayed_i[bit_i] != shadow_obs_i[bit_i];
+
+  // A checked step of a group's bit in which the lane under test flags.
+  function automatic logic step_flags(int unsigned group, int unsigned lane);
+    logic [LSM_NUM_GROUPS-1:0] inject;
+    logic [LSM_NUM_GROUPS-1:0] flag;
+    inject = (lane == LSM_LANE_A) ? inject_a_i : inject_b_i;
+    flag   = (lane == LSM_LANE_A) ? flag_a_i : flag_b_i;
+    return running_i && check_i && |(inject & flag & (lsm_group_vec_t'(1) << group));
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) request_taken_q <= 1'b0;
     else if (taken_now) request_taken_q <= 1'b1;
   end
 
-
   always @(negedge rst_ni) begin
     if (armed && model.inputs.rst_n) begin
-      if (lsm_is_step(model.state())) resets_in_step <= resets_in_step + 1;
+      if (model.running()) resets_in_step <= resets_in_step + 1;
       if (model.fail_safe()) resets_in_fail_safe <= resets_in_fail_safe + 1;
       if (model.primary_flit_pending(evaluated_now)) begin
         resets_flit_in_delay <= resets_flit_in_delay + 1;
@@ -525,6 +573,87 @@ module glint_lockstep_monitor
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       trip_cycle_now ##1 cause_i == LSM_CAUSE_ST_OC_B);
 
+  // A code-byte step of a lane that did not flag in a checked cycle: its
+  // fetch qualifier or one of its code-byte XORs is blind.
+  cp_lockstep_trip_selftest_qualifier_a :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      trip_cycle_now && code_step && !lane_b_i && check_i ##1 cause_i == LSM_CAUSE_ST_CB_A);
+
+  cp_lockstep_trip_selftest_qualifier_b :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      trip_cycle_now && code_step && lane_b_i && check_i ##1 cause_i == LSM_CAUSE_ST_CB_B);
+
+  // The fetch bound of a code-byte step runs out.
+  cp_lockstep_trip_selftest_no_fetch_a :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      trip_cycle_now ##1 cause_i == LSM_CAUSE_ST_NF_A);
+
+  cp_lockstep_trip_selftest_no_fetch_b :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      trip_cycle_now ##1 cause_i == LSM_CAUSE_ST_NF_B);
+
+  // Each group's steps in each lane flag as they must.
+  cp_lockstep_selftest_flags_fail_safe_a :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) step_flags(
+      LSM_GROUP_FAIL_SAFE, LSM_LANE_A
+  ));
+
+  cp_lockstep_selftest_flags_fail_safe_b :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) step_flags(
+      LSM_GROUP_FAIL_SAFE, LSM_LANE_B
+  ));
+
+  cp_lockstep_selftest_flags_code_bus_a :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) step_flags(
+      LSM_GROUP_CODE_BUS, LSM_LANE_A
+  ));
+
+  cp_lockstep_selftest_flags_code_bus_b :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) step_flags(
+      LSM_GROUP_CODE_BUS, LSM_LANE_B
+  ));
+
+  cp_lockstep_selftest_flags_in_credit_a :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) step_flags(
+      LSM_GROUP_IN_CREDIT, LSM_LANE_A
+  ));
+
+  cp_lockstep_selftest_flags_in_credit_b :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) step_flags(
+      LSM_GROUP_IN_CREDIT, LSM_LANE_B
+  ));
+
+  cp_lockstep_selftest_flags_out_channel_a :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) step_flags(
+      LSM_GROUP_OUT_CHANNEL, LSM_LANE_A
+  ));
+
+  cp_lockstep_selftest_flags_out_channel_b :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) step_flags(
+      LSM_GROUP_OUT_CHANNEL, LSM_LANE_B
+  ));
+
+  // The qualifier step: a code-byte step checked, both fetching, in each lane.
+  cp_lockstep_selftest_qualifier_checked_a :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      code_step && !lane_b_i && check_i && flag_a_i[LSM_GROUP_CODE_BUS]);
+
+  cp_lockstep_selftest_qualifier_checked_b :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      code_step && lane_b_i && check_i && flag_b_i[LSM_GROUP_CODE_BUS]);
+
+  // Fetch waits: a code-byte step waits, is checked after a wait, and is
+  // checked in the last cycle of its bound.
+  cp_lockstep_selftest_fetch_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) code_step && !check_i);
+
+  cp_lockstep_selftest_checked_after_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) code_step && check_i && wait_i != 0);
+
+  cp_lockstep_selftest_checked_at_bound :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      code_step && check_i && wait_i == LSM_WAIT_W'(LSM_FETCH_WAIT - 1));
+
   cp_lockstep_trip_blocks_flit :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       trip_cycle_now && primary_delayed_i[LSM_OUT_VALID_BIT]);
@@ -545,7 +674,7 @@ module glint_lockstep_monitor
       && !trip_i);
 
   cp_lockstep_mismatch_on_injected_bit :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) in_step && injected_difference);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) injected_difference);
 
   cp_lockstep_selftest_pass_at_reset :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -560,7 +689,7 @@ module glint_lockstep_monitor
 
   cp_lockstep_selftest_back_to_back :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      state_i == LSM_STATE_OC_B && !trip_i && !fail_safe_i ##1 taken_now);
+      last_step && check_i && !trip_i && !fail_safe_i ##1 taken_now);
 
   cp_lockstep_selftest_request_in_fail_safe :
   cover property (@(posedge clk_i) disable iff (!rst_ni) selftest_req_i && fail_safe_i);

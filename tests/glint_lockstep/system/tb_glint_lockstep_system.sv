@@ -16,7 +16,9 @@ module tb_glint_lockstep_system
 
   localparam int unsigned FIRST_RESET_AT = 1;
   localparam int unsigned RELEASE_LATENCY = DELAY_CYCLES + 1;
-  localparam int unsigned POWER_ON_DONE_CYCLE = 8;
+  // The power-on self-test's 70 steps run in cycles 0 to 69; done and pass
+  // rise in 70 (the specification's table "Length").
+  localparam int unsigned POWER_ON_DONE_CYCLE = LSM_SELFTEST_LENGTH;
   localparam int unsigned STEP_COUNT = LSM_SELFTEST_STEPS;
   localparam bit [7:0] ILLEGAL_OPCODE = 8'hA5;
   // The model runs this many pushes ahead of the released stream at most,
@@ -56,6 +58,10 @@ module tb_glint_lockstep_system
   logic selftest_req;
   logic selftest_done;
   logic selftest_pass;
+  // The failing bit is checked by the monitor against the model.
+  /* verilator lint_off UNUSEDSIGNAL */
+  lsm_bit_t selftest_bit;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Each solver's port group: its reset and inputs from the comparator, its
   // outputs, its code bus.
@@ -206,6 +212,7 @@ module tb_glint_lockstep_system
       .selftest_req_i      (selftest_req),
       .selftest_done_o     (selftest_done),
       .selftest_pass_o     (selftest_pass),
+      .selftest_bit_o      (selftest_bit),
       .primary_rst_no      (primary_rst_n),
       .primary_in_valid_o  (primary_in_valid),
       .primary_in_data_o   (primary_in_data),
@@ -485,22 +492,39 @@ module tb_glint_lockstep_system
   // Segments
   // ---------------------------------------------------------------------------
 
-  // A lane a bench force holds blind, if any.
-  bit lane_forced;
-  int unsigned forced_group;
-  int unsigned forced_lane;
+  // A lane fault a bench force holds (the specification's "Lane faults"),
+  // if any: one XOR output, a fetch qualifier or a flag net.
+  typedef enum int {
+    FAULT_BIT,
+    FAULT_FETCH,
+    FAULT_FLAG
+  } fault_kind_e;
 
-  task automatic force_lane(int unsigned group, int unsigned lane);
-    u_harness.force_lane(group, lane);
-    lane_forced  = 1'b1;
-    forced_group = group;
-    forced_lane  = lane;
+  bit fault_on;
+  fault_kind_e fault_kind;
+  int unsigned fault_lane;
+  int unsigned fault_index;
+
+  task automatic apply_fault(fault_kind_e kind, int unsigned lane, int unsigned index);
+    case (kind)
+      FAULT_BIT: u_harness.force_bit(lane, index);
+      FAULT_FETCH: u_harness.force_fetch(lane);
+      default: u_harness.force_lane(index, lane);
+    endcase
+    fault_on = 1'b1;
+    fault_kind = kind;
+    fault_lane = lane;
+    fault_index = index;
   endtask
 
-  task automatic release_lane();
-    if (!lane_forced) return;
-    u_harness.release_lane(forced_group, forced_lane);
-    lane_forced = 1'b0;
+  task automatic remove_fault();
+    if (!fault_on) return;
+    case (fault_kind)
+      FAULT_BIT: u_harness.release_bit(fault_lane, fault_index);
+      FAULT_FETCH: u_harness.release_fetch(fault_lane);
+      default: u_harness.release_lane(fault_index, fault_lane);
+    endcase
+    fault_on = 1'b0;
   endtask
 
   task automatic default_traffic();
@@ -518,7 +542,7 @@ module tb_glint_lockstep_system
   task automatic start_segment(glint_program prog, bit [7:0] primary_image[256],
                                bit [7:0] shadow_image[256], bit keep_force = 1'b0);
     if (!in_reset) begin_reset();
-    if (!keep_force) release_lane();
+    if (!keep_force) remove_fault();
     u_primary_store.load(primary_image);
     u_shadow_store.load(shadow_image);
     ref_model.reset();
@@ -1022,45 +1046,67 @@ module tb_glint_lockstep_system
         taken, ignored, u_harness.u_monitor.segment_releases);
   endtask
 
+  // A lane fault from reset, then again mid-scan before a request: the
+  // self-test trips in the step of the fault, with its cause and bit.
+
+  task automatic expect_fault_found(string what, glint_program prog, fault_kind_e kind,
+                                    int unsigned lane, int unsigned index, int unsigned step,
+                                    lsm_cause_t trip_cause, int unsigned failing_bit);
+    int unsigned taken_at;
+    // from reset: the power-on self-test trips in the step's cycle
+    begin_reset();
+    remove_fault();
+    apply_fault(kind, lane, index);
+    start_segment(prog, prog.image, prog.image, 1'b1);
+    expect_trip({what, " from reset"}, step, trip_cause);
+    u_harness.expect_selftest_failure({what, " from reset"}, trip_cause, failing_bit);
+    remove_fault();
+    // mid-scan, then a request
+    start_program(prog);
+    expect_power_on_pass(what);
+    run_until($urandom_range(200, POWER_ON_DONE_CYCLE + 20));
+    apply_fault(kind, lane, index);
+    tick($urandom_range(30, 1));
+    selftest_req = 1'b1;
+    taken_at = cycle_now;
+    expect_trip({what, " mid-scan"}, taken_at + 1 + step, trip_cause);
+    u_harness.expect_selftest_failure({what, " mid-scan"}, trip_cause, failing_bit);
+    remove_fault();
+  endtask
+
   task automatic test_selftest_stuck_lane();
     glint_program prog;
     u_harness.set_cycle_limit(40000);
     prog = route_scan();
-    for (int unsigned lane_index = 0; lane_index < STEP_COUNT; lane_index++) begin
-      int unsigned group;
-      int unsigned lane;
-      int unsigned taken_at;
-      lsm_cause_t expected;
-      string what;
-      group = lane_index / LSM_NUM_LANES;
-      lane = lane_index % LSM_NUM_LANES;
-      expected = lsm_selftest_cause(group, lane);
-      what = $sformatf("%s lane %s blind", lsm_group_name(group), lane == LSM_LANE_A ? "A" : "B");
-      // from reset: the power-on self-test trips in the lane's step
-      begin_reset();
-      release_lane();
-      force_lane(group, lane);
-      start_segment(prog, prog.image, prog.image, 1'b1);
-      expect_trip({what, " from reset"}, lane_index, expected);
-      checks.check_count++;
-      if (selftest_done !== 1'b1 || selftest_pass !== 1'b0) begin
-        checks.report_error({what, ": done and pass after the failed self-test"});
+    for (int unsigned group = 0; group < LSM_NUM_GROUPS; group++) begin
+      for (int unsigned lane = 0; lane < LSM_NUM_LANES; lane++) begin
+        expect_fault_found($sformatf("%s lane %s blind", lsm_group_name(group), lsm_lane_name(lane)
+                           ), prog, FAULT_FLAG, lane, group, lsm_step_index(
+                           lane, lsm_group_low_bit(group)), lsm_selftest_cause(group, lane),
+                           lsm_group_low_bit(group));
       end
-      release_lane();
-      // mid-scan, then a request
-      start_program(prog);
-      expect_power_on_pass(what);
-      run_until($urandom_range(120, 20));
-      force_lane(group, lane);
-      tick($urandom_range(30, 1));
-      selftest_req = 1'b1;
-      taken_at = cycle_now;
-      expect_trip({what, " mid-scan"}, taken_at + 1 + lane_index, expected);
-      checks.check_count++;
-      if (selftest_done !== 1'b1 || selftest_pass !== 1'b0) begin
-        checks.report_error({what, ": done and pass after the failed self-test"});
+    end
+  endtask
+
+  // One compared bit of each group in each lane blind (its XOR output held
+  // at 0), and each lane's fetch qualifier: found in its step, between two
+  // real solvers running the route scan.
+  task automatic test_selftest_stuck_bit();
+    glint_program prog;
+    u_harness.set_cycle_limit(60000);
+    prog = route_scan();
+    for (int unsigned lane = 0; lane < LSM_NUM_LANES; lane++) begin
+      for (int unsigned group = 0; group < LSM_NUM_GROUPS; group++) begin
+        int unsigned obs_bit;
+        obs_bit = lsm_group_low_bit(group) + $urandom_range(lsm_group_width(group) - 1, 0);
+        expect_fault_found($sformatf(
+                           "lane %s blind on %s", lsm_lane_name(lane), lsm_bit_name(obs_bit)), prog,
+                           FAULT_BIT, lane, obs_bit, lsm_step_index(lane, obs_bit),
+                           lsm_selftest_cause(group, lane), obs_bit);
       end
-      release_lane();
+      expect_fault_found($sformatf("lane %s fetch qualifier stuck", lsm_lane_name(lane)), prog,
+                         FAULT_FETCH, lane, 0, lsm_step_index(lane, LSM_CODE_LSB),
+                         lsm_selftest_cause(LSM_GROUP_CODE_BUS, lane), LSM_CODE_LSB);
     end
   endtask
 
@@ -1069,11 +1115,10 @@ module tb_glint_lockstep_system
     int unsigned  sender_errors_before;
     u_harness.set_cycle_limit(60000);
     prog = route_scan();
+    // every step, each variant on one side drawn at random
     for (int unsigned step_index = 0; step_index < STEP_COUNT; step_index++) begin
-      int unsigned group;
-      group = step_index / LSM_NUM_LANES;
       for (int unsigned variant = 0; variant < 3; variant++) begin
-        for (int side = 1; side >= 0; side--) begin
+        for (int side = $urandom_range(1, 0); side >= 0; side -= 2) begin
           int unsigned obs_bit;
           int unsigned taken_at;
           int unsigned step_cycle;
@@ -1082,8 +1127,9 @@ module tb_glint_lockstep_system
           lsm_cause_t trip_cause;
           bit phantom_credit;
           string what;
-          if (!u_harness.step_case_bit(group, variant, obs_bit)) continue;
-          what = u_harness.step_case_name(step_index, side[0], obs_bit);
+          if (!u_harness.step_case_bit(lsm_step_bit(step_index), variant, obs_bit)) continue;
+          what = u_harness.step_case_name(lsm_step_lane(step_index), lsm_step_bit(step_index),
+                                          side[0], obs_bit);
           start_program(prog);
           expect_power_on_pass(what);
           // A primary credit flipped from 0 to 1 reaches the sender too
@@ -1127,6 +1173,86 @@ module tb_glint_lockstep_system
         end
       end
     end
+  endtask
+
+  // Requests while the pair is failed safe, after each kind of trip: none is
+  // taken; done stays high and pass low, no lane takes an injection, and
+  // nothing the comparator shows changes until reset.
+  task automatic test_selftest_in_fail_safe();
+    glint_program prog;
+    int unsigned  requests;
+    u_harness.set_cycle_limit(60000);
+    prog = route_scan();
+    requests = 0;
+    for (int unsigned round = 0; round < 6; round++) begin
+      int unsigned kind;
+      int unsigned obs_bit;
+      lsm_cause_t cause_held;
+      logic [7:0] data_held;
+      kind = round % 3;
+      if (kind == 2) begin
+        // the power-on self-test fails on a blind lane
+        begin_reset();
+        remove_fault();
+        apply_fault(FAULT_FLAG, $urandom_range(LSM_NUM_LANES - 1, 0), $urandom_range(
+                    LSM_NUM_GROUPS - 1, 0));
+        start_segment(prog, prog.image, prog.image, 1'b1);
+        run_until(u_harness.SELFTEST_LENGTH + 2);
+      end else begin
+        start_program(prog);
+        expect_power_on_pass("selftest_in_fail_safe");
+        run_until($urandom_range(300, u_harness.SELFTEST_LENGTH + 20));
+        if (kind == 0) begin
+          // a shadow mismatch, in a bit compared in every cycle
+          obs_bit = $urandom_range(LSM_PSEN_N_BIT, 0);
+          corrupt_now(1'b0, u_harness.bit_mask(obs_bit));
+        end else begin
+          // the primary's own fail-safe
+          corrupt_now(1'b1, u_harness.bit_mask(LSM_FAIL_SAFE_BIT));
+        end
+        tick(2);
+      end
+      remove_fault();
+      checks.check_count++;
+      if (fail_safe !== 1'b1) begin
+        checks.report_error($sformatf("selftest_in_fail_safe: trip kind %0d did not trip", kind));
+        continue;
+      end
+      cause_held = cause;
+      data_held  = out_data;
+      // pulses at random, then a level held longer than a self-test
+      for (int unsigned index = 0; index < 3 * u_harness.SELFTEST_LENGTH; index++) begin
+        if (index >= u_harness.SELFTEST_LENGTH) request_level = 1'b1;
+        else if (chance(20)) selftest_req = 1'b1;
+        if (selftest_req === 1'b1) requests++;
+        #(1);
+        checks.check_count++;
+        if (fail_safe !== 1'b1 || cause !== cause_held || selftest_done !== 1'b1 ||
+            selftest_pass !== 1'b0 || out_valid !== 1'b0 || in_credit !== 1'b0 ||
+            out_data !== data_held || u_harness.obs_inject_a !== '0 ||
+            u_harness.obs_inject_b !== '0) begin
+          checks.report_error($sformatf(
+                              "selftest_in_fail_safe: kind %0d, cycle %0d: a request in fail-safe changed fail_safe_o %b cause_o %s done %b pass %b out_valid_o %b in_credit_o %b injection %h/%h",
+                              kind,
+                              cycle_now,
+                              fail_safe,
+                              lsm_cause_name(
+                                  cause
+                              ),
+                              selftest_done,
+                              selftest_pass,
+                              out_valid,
+                              in_credit,
+                              u_harness.obs_inject_a,
+                              u_harness.obs_inject_b
+                              ));
+        end
+        u_harness.expect_selftest_idle("request in fail-safe");
+        tick();
+      end
+      request_level = 1'b0;
+    end
+    $display("selftest_in_fail_safe: %0d requests in fail-safe over 6 trips, none taken", requests);
   endtask
 
   task automatic test_reset_in_operation();
@@ -1228,9 +1354,10 @@ module tb_glint_lockstep_system
     feed_low_water = 3;
     model_pushes = 0;
     model_halted = 1'b0;
-    lane_forced = 1'b0;
-    forced_group = 0;
-    forced_lane = 0;
+    fault_on = 1'b0;
+    fault_kind = FAULT_FLAG;
+    fault_lane = 0;
+    fault_index = 0;
     u_sender.set_seed(seed);
     u_receiver.set_seed(seed);
     u_primary_store.set_seed(2 * seed);
@@ -1252,7 +1379,9 @@ module tb_glint_lockstep_system
       "common_input_fault": test_common_input_fault();
       "selftest_on_request": test_selftest_on_request();
       "selftest_stuck_lane": test_selftest_stuck_lane();
+      "selftest_stuck_bit": test_selftest_stuck_bit();
       "selftest_real_mismatch": test_selftest_real_mismatch();
+      "selftest_in_fail_safe": test_selftest_in_fail_safe();
       "reset_in_operation": test_reset_in_operation();
       default: checks.report_error($sformatf("unknown test %s", test_name));
     endcase

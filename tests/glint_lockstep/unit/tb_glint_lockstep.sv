@@ -14,15 +14,21 @@ module tb_glint_lockstep
   localparam int unsigned SETTLE = 1;
   localparam int unsigned FIRST_RESET_AT = 1;
   localparam int unsigned RELEASE_LATENCY = DELAY_CYCLES + 1;
-  // The power-on self-test runs in cycles 0 to 7; done and pass rise in 8.
-  localparam int unsigned POWER_ON_DONE_CYCLE = 8;
+  // The power-on self-test runs its 70 steps in cycles 0 to 69 on a pair
+  // that fetches; done and pass rise in 70 (table "Length").
+  localparam int unsigned POWER_ON_DONE_CYCLE = LSM_SELFTEST_LENGTH;
   localparam int unsigned STEP_COUNT = LSM_SELFTEST_STEPS;
-  // The cycle of a segment after which the power-on self-test has ended.
+  localparam int unsigned STEPS_PER_LANE = LSM_STEPS_PER_LANE;
+  localparam int unsigned FETCH_WAIT = LSM_FETCH_WAIT;
+  // The cycle of a segment after which the power-on self-test has ended,
+  // when both sides fetch from cycle D + 1 on.
   localparam int unsigned SETTLED_CYCLE = POWER_ON_DONE_CYCLE + 4;
   localparam int unsigned NUM_KINDS = 6;  // PRI_FS, four groups, self-test
   localparam int unsigned KIND_PRI_FS = 0;
   localparam int unsigned KIND_ST = 5;
   localparam int unsigned AFTER_TRIP_CYCLES = 5;
+  // Back-to-back phases must release at least this many flits in a row.
+  localparam int unsigned MIN_BURST = 16;
 
   // ---------------------------------------------------------------------------
   // The comparator in its harness
@@ -41,6 +47,7 @@ module tb_glint_lockstep
   logic selftest_req;
   logic selftest_done;
   logic selftest_pass;
+  lsm_bit_t selftest_bit;
   logic primary_rst_n;
   logic primary_in_valid;
   lsm_data_t primary_in_data;
@@ -69,6 +76,7 @@ module tb_glint_lockstep
       .selftest_req_i      (selftest_req),
       .selftest_done_o     (selftest_done),
       .selftest_pass_o     (selftest_pass),
+      .selftest_bit_o      (selftest_bit),
       .primary_rst_no      (primary_rst_n),
       .primary_in_valid_o  (primary_in_valid),
       .primary_in_data_o   (primary_in_data),
@@ -104,6 +112,9 @@ module tb_glint_lockstep
   int unsigned flit_percent;
   int unsigned credit_percent;
   int unsigned psen_high_percent;
+  // Compare cycles in which neither side fetches: the primary's psen_n is
+  // high D cycles before, and the shadow repeats it.
+  bit no_fetch_at[int unsigned];
   int unsigned jump_percent;
   int unsigned sys_valid_percent;
   int unsigned sys_credit_percent;
@@ -116,7 +127,8 @@ module tb_glint_lockstep
   function automatic void default_rates();
     flit_percent = 40;
     credit_percent = 25;
-    psen_high_percent = 8;
+    // a running solver fetches in every cycle
+    psen_high_percent = 0;
     jump_percent = 10;
     sys_valid_percent = 40;
     sys_credit_percent = 30;
@@ -147,7 +159,7 @@ module tb_glint_lockstep
   function automatic lsm_obs_t solver_like();
     logic psen_n;
     logic out_valid_now;
-    psen_n = chance(psen_high_percent);
+    psen_n = chance(psen_high_percent) || no_fetch_at.exists(cycle_now + DELAY_CYCLES);
     if (!psen_n) gen_pc = chance(jump_percent) ? random_byte() : gen_pc + 8'd1;
     out_valid_now = chance(flit_percent);
     if (out_valid_now) gen_out_data = random_byte();
@@ -215,6 +227,15 @@ module tb_glint_lockstep
     end
     primary_drive = primary_now;
     shadow_drive  = shadow_now;
+  endfunction
+
+  // Neither side fetches in the compare cycles from .. from + count - 1; a
+  // window must be set at least D cycles before it opens.
+  function automatic void no_fetch_window(int unsigned from, int unsigned count);
+    if (from < cycle_now + DELAY_CYCLES + 1) begin
+      checks.report_error($sformatf("no-fetch window at %0d set too late", from));
+    end
+    for (int unsigned cycle = from; cycle < from + count; cycle++) no_fetch_at[cycle] = 1'b1;
   endfunction
 
   // Re-drives the system side of the current cycle.
@@ -289,6 +310,7 @@ module tb_glint_lockstep
     cycle_now = 0;
     clean_history.delete();
     stream_log.delete();
+    no_fetch_at.delete();
     primary_fails_at = -1;
     shadow_fails_at = -1;
     gen_pc = '0;
@@ -554,7 +576,7 @@ module tb_glint_lockstep
                           ));
     end
     checks.check_count++;
-    if (u_harness.u_monitor.release_run_max < 2 * STEP_COUNT) begin
+    if (u_harness.u_monitor.release_run_max < MIN_BURST) begin
       checks.report_error($sformatf(
                           "longest run of released flits %0d: bursts did not go one per clock",
                           u_harness.u_monitor.release_run_max
@@ -592,10 +614,13 @@ module tb_glint_lockstep
     int unsigned masked_flips;
     lsm_data_t   code_mask;
     u_harness.set_cycle_limit(8000);
-    psen_high_percent = 50;
     masked_flips = 0;
     for (int unsigned round = 0; round < 4; round++) begin
       new_segment();
+      // the power-on self-test first, on a pair that fetches
+      psen_high_percent = 0;
+      run_until(SETTLED_CYCLE);
+      psen_high_percent = 50;
       for (int unsigned index = 0; index < 300; index++) begin
         next_cycle();
         // a store byte differs on a side that does not fetch: masked
@@ -712,11 +737,11 @@ module tb_glint_lockstep
       int unsigned st_lane;
       lsm_cause_t  expected;
       new_segment();
-      // the self-test source needs a step: the power-on self-test's cycle of
-      // the chosen lane
-      lane_index = $urandom_range(STEP_COUNT - 1, 0);
-      st_group = lane_index / LSM_NUM_LANES;
-      st_lane = lane_index % LSM_NUM_LANES;
+      // the self-test source needs a step: the power-on self-test's step of
+      // the chosen group's first bit in the chosen lane
+      st_group = $urandom_range(LSM_NUM_GROUPS - 1, 0);
+      st_lane = $urandom_range(LSM_NUM_LANES - 1, 0);
+      lane_index = lsm_step_index(st_lane, lsm_group_low_bit(st_group));
       trip_at = combination[KIND_ST] ? lane_index : $urandom_range(DELAY_CYCLES + 20, 0);
       run_until(trip_at);
       expected = LSM_CAUSE_NONE;
@@ -797,23 +822,47 @@ module tb_glint_lockstep
     expect_trip("trip after reset", cycle_now, LSM_CAUSE_MM_IC);
   endtask
 
-  // The power-on steps of the specification's diagram, cycle by cycle.
+  // The step the sequencer holds in a cycle, as the observation nets show it.
+  function automatic void check_step(string what, int unsigned cycle, int step,
+                                     int unsigned wait_count);
+    int unsigned lane;
+    int unsigned obs_bit;
+    lsm_obs_t mask;
+    lsm_group_vec_t group_vec;
+    lane = (step < 0) ? LSM_LANE_A : lsm_step_lane(step);
+    obs_bit = (step < 0) ? 0 : lsm_step_bit(step);
+    mask = (step < 0) ? '0 : u_harness.bit_mask(obs_bit);
+    group_vec = (step < 0) ? '0 : lsm_group_vec_t'(1) << lsm_group_of_bit(obs_bit);
+    u_harness.expect_value($sformatf("%s: running in cycle %0d", what, cycle),
+                           64'(u_harness.obs_running), 64'(step >= 0));
+    u_harness.expect_value($sformatf("%s: lane B in cycle %0d", what, cycle),
+                           64'(u_harness.obs_lane_b), 64'(lane == LSM_LANE_B));
+    u_harness.expect_value($sformatf("%s: bit_q in cycle %0d", what, cycle),
+                           64'(u_harness.obs_bit_q), 64'(obs_bit));
+    u_harness.expect_value($sformatf("%s: wait_q in cycle %0d", what, cycle),
+                           64'(u_harness.obs_wait_q), 64'(wait_count));
+    u_harness.expect_value($sformatf("%s: step_bit in cycle %0d", what, cycle),
+                           64'(u_harness.obs_step_bit), 64'(obs_bit));
+    u_harness.expect_value($sformatf("%s: inject_mask_a in cycle %0d", what, cycle),
+                           64'(u_harness.obs_inject_mask_a), 64'(lane == LSM_LANE_A ? mask : '0));
+    u_harness.expect_value($sformatf("%s: inject_mask_b in cycle %0d", what, cycle),
+                           64'(u_harness.obs_inject_mask_b), 64'(lane == LSM_LANE_B ? mask : '0));
+    u_harness.expect_value($sformatf("%s: inject_a in cycle %0d", what, cycle),
+                           64'(u_harness.obs_inject_a), 64'(lane == LSM_LANE_A ? group_vec : '0));
+    u_harness.expect_value($sformatf("%s: inject_b in cycle %0d", what, cycle),
+                           64'(u_harness.obs_inject_b), 64'(lane == LSM_LANE_B ? group_vec : '0));
+    u_harness.expect_value($sformatf("%s: selftest_bit_o in cycle %0d", what, cycle),
+                           64'(selftest_bit), 64'(LSM_BIT_NONE));
+  endfunction
+
+  // The power-on steps of the specification's diagram, cycle by cycle, on a
+  // pair that fetches from cycle D + 1: step s in cycle s, done and pass from
+  // cycle 70.
   task automatic check_power_on_steps(string what);
-    lsm_state_t expected_state[POWER_ON_DONE_CYCLE+1];
-    lsm_group_vec_t expected_inject_a[POWER_ON_DONE_CYCLE+1];
-    lsm_group_vec_t expected_inject_b[POWER_ON_DONE_CYCLE+1];
-    expected_state = '{4'd1, 4'd2, 4'd3, 4'd4, 4'd5, 4'd6, 4'd7, 4'd8, 4'd0};
-    expected_inject_a = '{4'h1, 4'h0, 4'h2, 4'h0, 4'h4, 4'h0, 4'h8, 4'h0, 4'h0};
-    expected_inject_b = '{4'h0, 4'h1, 4'h0, 4'h2, 4'h0, 4'h4, 4'h0, 4'h8, 4'h0};
     for (int unsigned cycle = 0; cycle <= POWER_ON_DONE_CYCLE; cycle++) begin
       run_until(cycle);
       settle();
-      u_harness.expect_value($sformatf("%s: state_q in cycle %0d", what, cycle),
-                             64'(u_harness.obs_state), 64'(expected_state[cycle]));
-      u_harness.expect_value($sformatf("%s: inject_a in cycle %0d", what, cycle),
-                             64'(u_harness.obs_inject_a), 64'(expected_inject_a[cycle]));
-      u_harness.expect_value($sformatf("%s: inject_b in cycle %0d", what, cycle),
-                             64'(u_harness.obs_inject_b), 64'(expected_inject_b[cycle]));
+      check_step(what, cycle, (cycle == POWER_ON_DONE_CYCLE) ? -1 : int'(cycle), 0);
       u_harness.expect_value($sformatf("%s: selftest_done_o in cycle %0d", what, cycle),
                              64'(selftest_done), 64'(cycle == POWER_ON_DONE_CYCLE));
       u_harness.expect_value($sformatf("%s: selftest_pass_o in cycle %0d", what, cycle),
@@ -825,7 +874,7 @@ module tb_glint_lockstep
 
   task automatic test_selftest_reset();
     int unsigned released_in_steps;
-    u_harness.set_cycle_limit(4000);
+    u_harness.set_cycle_limit(8000);
     released_in_steps = 0;
     flit_percent = 70;
     for (int unsigned round = 0; round < 10; round++) begin
@@ -843,51 +892,51 @@ module tb_glint_lockstep
       run_cycles(DELAY_CYCLES + 4);
     end
     checks.check_count++;
-    if (u_harness.u_monitor.pass_rise_count != 1 || u_harness.u_monitor.pass_rise_cycle != POWER_ON_DONE_CYCLE) begin
+    if (u_harness.u_monitor.pass_rise_count != 1 ||
+        u_harness.u_monitor.pass_rise_cycle != POWER_ON_DONE_CYCLE ||
+        u_harness.u_monitor.pass_length != u_harness.SELFTEST_LENGTH) begin
       checks.report_error($sformatf(
-                          "selftest_pass_o rose %0d times, last in cycle %0d",
+                          "selftest_pass_o rose %0d times, last in cycle %0d after %0d clocks",
                           u_harness.u_monitor.pass_rise_count,
-                          u_harness.u_monitor.pass_rise_cycle
+                          u_harness.u_monitor.pass_rise_cycle,
+                          u_harness.u_monitor.pass_length
                           ));
     end
-    $display("selftest_reset: %0d flits released during power-on steps", released_in_steps);
-    if (DELAY_CYCLES + 2 < POWER_ON_DONE_CYCLE && released_in_steps == 0) begin
+    $display(
+        "selftest_reset: power-on self-test %0d clocks, done and pass in cycle %0d (target %0d); %0d flits released during power-on steps",
+        u_harness.u_monitor.pass_length, u_harness.u_monitor.pass_rise_cycle,
+        u_harness.SELFTEST_LENGTH, released_in_steps);
+    if (released_in_steps == 0)
       checks.report_error("no flit released during the power-on self-test");
-    end
   endtask
 
-  // A request taken in cycle r: steps in r + 1 .. r + 8, done and pass high
-  // again from r + 9. A request in ignored_at, one of the steps, changes
-  // nothing.
+  // A request taken in cycle r on a pair that fetches: steps in r + 1 ..
+  // r + 70, done and pass high again from r + 71. A request in ignored_at,
+  // one of the steps, changes nothing.
   task automatic expect_requested_run(string what, int unsigned taken_at, int unsigned ignored_at);
     for (int unsigned cycle = taken_at + 1; cycle <= taken_at + 1 + STEP_COUNT; cycle++) begin
-      int unsigned step;
-      // the steps count 1 to 8 in the order of the table, then idle
-      step = (cycle == taken_at + 1 + STEP_COUNT) ? 0 : cycle - taken_at;
+      int step;
+      step = (cycle == taken_at + 1 + STEP_COUNT) ? -1 : int'(cycle - taken_at - 1);
       run_until(cycle);
       if (cycle == ignored_at) selftest_req = 1'b1;
       settle();
-      u_harness.expect_value($sformatf("%s: state_q in cycle %0d", what, cycle),
-                             64'(u_harness.obs_state), 64'(step));
+      check_step(what, cycle, step, 0);
       u_harness.expect_value($sformatf("%s: selftest_done_o in cycle %0d", what, cycle),
-                             64'(selftest_done), 64'(cycle == taken_at + 1 + STEP_COUNT));
+                             64'(selftest_done), 64'(step < 0));
       u_harness.expect_value($sformatf("%s: selftest_pass_o in cycle %0d", what, cycle),
-                             64'(selftest_pass), 64'(cycle == taken_at + 1 + STEP_COUNT));
+                             64'(selftest_pass), 64'(step < 0));
     end
   endtask
 
   task automatic expect_idle_failed(string what);
     settle();
-    u_harness.expect_value({what, ": state_q"}, 64'(u_harness.obs_state), 64'(LSM_STATE_IDLE));
-    u_harness.expect_value({what, ": inject_a"}, 64'(u_harness.obs_inject_a), 64'(4'h0));
-    u_harness.expect_value({what, ": inject_b"}, 64'(u_harness.obs_inject_b), 64'(4'h0));
-    u_harness.expect_value({what, ": selftest_done_o"}, 64'(selftest_done), 64'(1'b1));
-    u_harness.expect_value({what, ": selftest_pass_o"}, 64'(selftest_pass), 64'(1'b0));
+    u_harness.expect_selftest_idle(what);
   endtask
 
   task automatic test_selftest_request();
     int unsigned taken_at;
-    u_harness.set_cycle_limit(8000);
+    u_harness.set_cycle_limit(12000);
+    flit_percent = 60;
     for (int unsigned round = 0; round < 4; round++) begin
       new_segment();
       // a pulse while idle is taken; one during the steps is ignored
@@ -921,48 +970,213 @@ module tb_glint_lockstep
       end
       request_level = 1'b0;
     end
+    checks.check_count++;
+    if (u_harness.u_monitor.pass_length_max != u_harness.SELFTEST_LENGTH) begin
+      checks.report_error($sformatf(
+                          "a requested self-test took %0d clocks, the specification's %0d",
+                          u_harness.u_monitor.pass_length_max,
+                          u_harness.SELFTEST_LENGTH
+                          ));
+    end
+    $display("selftest_request: requested self-tests of %0d clocks (target %0d)",
+             u_harness.u_monitor.pass_length_max, u_harness.SELFTEST_LENGTH);
   endtask
 
-  task automatic test_selftest_stuck_lane();
-    u_harness.set_cycle_limit(8000);
-    for (int unsigned lane_index = 0; lane_index < STEP_COUNT; lane_index++) begin
-      int unsigned group;
+  // A lane fault from reset and again before a request with the traffic
+  // running: the self-test trips in the step of step_cycle_offset (its cycle
+  // in the power-on test, its offset after the request), with the cause and
+  // the failing bit.
+  typedef enum int {
+    FAULT_BIT,
+    FAULT_FETCH,
+    FAULT_FLAG
+  } fault_kind_e;
+
+  task automatic apply_fault(fault_kind_e kind, int unsigned lane, int unsigned index);
+    case (kind)
+      FAULT_BIT: u_harness.force_bit(lane, index);
+      FAULT_FETCH: u_harness.force_fetch(lane);
+      default: u_harness.force_lane(index, lane);
+    endcase
+  endtask
+
+  task automatic remove_fault(fault_kind_e kind, int unsigned lane, int unsigned index);
+    case (kind)
+      FAULT_BIT: u_harness.release_bit(lane, index);
+      FAULT_FETCH: u_harness.release_fetch(lane);
+      default: u_harness.release_lane(index, lane);
+    endcase
+  endtask
+
+  task automatic expect_fault_found(string what, fault_kind_e kind, int unsigned lane,
+                                    int unsigned index, int unsigned step, lsm_cause_t trip_cause,
+                                    int unsigned failing_bit);
+    int unsigned taken_at;
+    // latent from reset: the power-on self-test trips in the step's cycle
+    begin_reset();
+    apply_fault(kind, lane, index);
+    run_cycles($urandom_range(2, 0));
+    end_reset();
+    expect_trip({what, ", from reset"}, step, trip_cause);
+    settle();
+    u_harness.expect_selftest_failure({what, ", from reset"}, trip_cause, failing_bit);
+    remove_fault(kind, lane, index);
+    // latent after a passed power-on self-test: the requested one trips
+    new_segment();
+    run_until(SETTLED_CYCLE);
+    apply_fault(kind, lane, index);
+    run_cycles($urandom_range(20, 1));
+    selftest_req = 1'b1;
+    taken_at = cycle_now;
+    expect_trip({what, ", requested"}, taken_at + 1 + step, trip_cause);
+    settle();
+    u_harness.expect_selftest_failure({what, ", requested"}, trip_cause, failing_bit);
+    remove_fault(kind, lane, index);
+  endtask
+
+  // Every compared bit of every lane blind in turn (its XOR output held at
+  // 0): the self-test names group, lane and bit.
+  task automatic test_selftest_stuck_bit();
+    u_harness.set_cycle_limit(60000);
+    flit_percent = 60;
+    for (int unsigned step = 0; step < STEP_COUNT; step++) begin
       int unsigned lane;
-      int unsigned taken_at;
-      lsm_cause_t  expected;
-      group = lane_index / LSM_NUM_LANES;
-      lane = lane_index % LSM_NUM_LANES;
-      expected = lsm_selftest_cause(group, lane);
-      // blind from reset: the power-on self-test trips in the lane's step
-      begin_reset();
-      u_harness.force_lane(group, lane);
-      run_cycles($urandom_range(2, 0));
-      end_reset();
-      expect_trip($sformatf("%s lane %0d blind from reset", lsm_group_name(group), lane),
-                  lane_index, expected);
-      expect_idle_failed("after the failed power-on self-test");
-      u_harness.release_lane(group, lane);
-      // blind after a passed power-on self-test: the requested one trips
-      new_segment();
-      run_until(SETTLED_CYCLE);
-      u_harness.force_lane(group, lane);
-      run_cycles($urandom_range(20, 1));
-      selftest_req = 1'b1;
-      taken_at = cycle_now;
-      expect_trip($sformatf("%s lane %0d blind, requested", lsm_group_name(group), lane),
-                  taken_at + 1 + lane_index, expected);
-      expect_idle_failed("after the failed requested self-test");
-      u_harness.release_lane(group, lane);
+      int unsigned obs_bit;
+      lane = lsm_step_lane(step);
+      obs_bit = lsm_step_bit(step);
+      expect_fault_found($sformatf("lane %s blind on %s", lsm_lane_name(lane), lsm_bit_name(obs_bit)
+                         ), FAULT_BIT, lane, obs_bit, step, lsm_selftest_cause(
+                         lsm_group_of_bit(obs_bit), lane), obs_bit);
+    end
+    $display("selftest_stuck_bit: %0d blind bits found, each in its step with its cause and bit",
+             STEP_COUNT);
+  endtask
+
+  // Each code-bus lane's fetch qualifier held at "no fetch": the lane's
+  // first code-byte step trips in its first fetch cycle.
+  task automatic test_selftest_stuck_qualifier();
+    u_harness.set_cycle_limit(12000);
+    for (int unsigned round = 0; round < 2; round++) begin
+      for (int unsigned lane = 0; lane < LSM_NUM_LANES; lane++) begin
+        expect_fault_found($sformatf("lane %s fetch qualifier stuck", lsm_lane_name(lane)),
+                           FAULT_FETCH, lane, 0, lsm_step_index(lane, LSM_CODE_LSB),
+                           lsm_selftest_cause(LSM_GROUP_CODE_BUS, lane), LSM_CODE_LSB);
+      end
     end
   endtask
 
-  task automatic test_selftest_real_mismatch();
+  // Each of the eight flag nets held at 0: the lane's first step in the
+  // group trips.
+  task automatic test_selftest_stuck_lane();
     u_harness.set_cycle_limit(12000);
-    // every code byte is compared, so any code-bus bit can be chosen
-    psen_high_percent = 0;
-    for (int unsigned step_index = 0; step_index < STEP_COUNT; step_index++) begin
-      int unsigned group;
-      group = step_index / LSM_NUM_LANES;
+    for (int unsigned group = 0; group < LSM_NUM_GROUPS; group++) begin
+      for (int unsigned lane = 0; lane < LSM_NUM_LANES; lane++) begin
+        expect_fault_found($sformatf("%s lane %s blind", lsm_group_name(group), lsm_lane_name(lane)
+                           ), FAULT_FLAG, lane, group, lsm_step_index(lane, lsm_group_low_bit(group)
+                           ), lsm_selftest_cause(group, lane), lsm_group_low_bit(group));
+      end
+    end
+  endtask
+
+  // Fetch waits in the code-byte steps of a requested self-test: a step
+  // without a fetch on either side waits, up to the bound; a step checked in
+  // its last allowed cycle passes, one cycle more trips ST_NF_<lane>.
+  task automatic test_selftest_fetch_wait();
+    int unsigned taken_at;
+    int unsigned step;
+    int unsigned start;
+    int unsigned waits;
+    u_harness.set_cycle_limit(40000);
+    flit_percent = 50;
+    for (int unsigned round = 0; round < 8; round++) begin
+      int unsigned lane;
+      lane = round % LSM_NUM_LANES;
+      // one code-byte step waits 1 to 15 cycles: passes, later by the wait
+      new_segment();
+      run_until(SETTLED_CYCLE);
+      step = lsm_step_index(lane, LSM_CODE_LSB + $urandom_range(LSM_DATA_W - 1, 0));
+      waits = (round < 2) ? FETCH_WAIT - 1 : $urandom_range(FETCH_WAIT - 1, 1);
+      selftest_req = 1'b1;
+      taken_at = cycle_now;
+      start = taken_at + 1 + step;
+      no_fetch_window(start, waits);
+      for (int unsigned cycle = start; cycle <= start + waits; cycle++) begin
+        run_until(cycle);
+        settle();
+        check_step("fetch wait", cycle, int'(step), cycle - start);
+        u_harness.expect_value("selftest_check in the wait", 64'(u_harness.obs_check),
+                               64'(cycle == start + waits));
+      end
+      run_until(taken_at + 1 + STEP_COUNT + waits + 1);
+      checks.check_count++;
+      if (u_harness.u_monitor.trip_seen || selftest_pass !== 1'b1 ||
+          u_harness.u_monitor.pass_rise_cycle != taken_at + 1 + STEP_COUNT + waits ||
+          u_harness.u_monitor.pass_length != STEP_COUNT + waits) begin
+        checks.report_error($sformatf(
+                            "step %0d waited %0d cycles: pass in cycle %0d after %0d clocks, expected %0d after %0d",
+                            step,
+                            waits,
+                            u_harness.u_monitor.pass_rise_cycle,
+                            u_harness.u_monitor.pass_length,
+                            taken_at + 1 + STEP_COUNT + waits,
+                            STEP_COUNT + waits
+                            ));
+      end
+      // the bound runs out: the 16th cycle without a fetch trips
+      new_segment();
+      run_until(SETTLED_CYCLE);
+      step = lsm_step_index(lane, LSM_CODE_LSB + $urandom_range(LSM_DATA_W - 1, 0));
+      selftest_req = 1'b1;
+      taken_at = cycle_now;
+      start = taken_at + 1 + step;
+      no_fetch_window(start, FETCH_WAIT + $urandom_range(4, 0));
+      run_until(start + FETCH_WAIT - 1);
+      settle();
+      u_harness.expect_value("fetch_timeout in the 16th cycle", 64'(u_harness.obs_fetch_timeout),
+                             64'(1'b1));
+      expect_trip($sformatf("lane %s step %0d without a fetch", lsm_lane_name(lane), step),
+                  start + FETCH_WAIT - 1, lsm_no_fetch_cause(lane));
+      settle();
+      u_harness.expect_selftest_failure("fetch bound", lsm_no_fetch_cause(lane), lsm_step_bit(step
+                                        ));
+    end
+    // every code-byte step checked in the last cycle of its bound: the
+    // longest passing self-test
+    new_segment();
+    run_until(SETTLED_CYCLE);
+    selftest_req = 1'b1;
+    taken_at = cycle_now;
+    start = taken_at + 1;
+    for (int unsigned index = 0; index < STEP_COUNT; index++) begin
+      if (lsm_is_code_bit(lsm_step_bit(index))) begin
+        no_fetch_window(start, FETCH_WAIT - 1);
+        start += FETCH_WAIT;
+      end else begin
+        start++;
+      end
+    end
+    run_until(start + 1);
+    checks.check_count++;
+    if (u_harness.u_monitor.trip_seen || u_harness.u_monitor.pass_rise_cycle != start ||
+        u_harness.u_monitor.pass_length != u_harness.SELFTEST_LENGTH_MAX) begin
+      checks.report_error($sformatf(
+                          "longest self-test: pass in cycle %0d after %0d clocks, expected %0d after %0d",
+                          u_harness.u_monitor.pass_rise_cycle,
+                          u_harness.u_monitor.pass_length,
+                          start,
+                          u_harness.SELFTEST_LENGTH_MAX
+                          ));
+    end
+    $display("selftest_fetch_wait: longest passing self-test %0d clocks (specification %0d)",
+             u_harness.u_monitor.pass_length, u_harness.SELFTEST_LENGTH_MAX);
+  endtask
+
+  // A real difference in every step (on the step's bit, on another bit of
+  // its group and in another group, either side) trips in its own cycle with
+  // the mismatch's cause, as without the self-test.
+  task automatic test_selftest_real_mismatch();
+    u_harness.set_cycle_limit(120000);
+    for (int unsigned step = 0; step < STEP_COUNT; step++) begin
       for (int unsigned variant = 0; variant < 3; variant++) begin
         for (int side = 1; side >= 0; side--) begin
           int unsigned obs_bit;
@@ -972,12 +1186,13 @@ module tb_glint_lockstep
           int unsigned trip_at;
           lsm_cause_t trip_cause;
           string what;
-          if (!u_harness.step_case_bit(group, variant, obs_bit)) continue;
-          what = u_harness.step_case_name(step_index, side[0], obs_bit);
+          if (!u_harness.step_case_bit(lsm_step_bit(step), variant, obs_bit)) continue;
+          what =
+              u_harness.step_case_name(lsm_step_lane(step), lsm_step_bit(step), side[0], obs_bit);
           new_segment();
           taken_at =
               $urandom_range(SETTLED_CYCLE + DELAY_CYCLES + 10, SETTLED_CYCLE + DELAY_CYCLES);
-          step_cycle = taken_at + 1 + step_index;
+          step_cycle = taken_at + 1 + step;
           flip_cycle = u_harness.step_flip_cycle(side[0], obs_bit, step_cycle);
           while (cycle_now < taken_at || cycle_now < flip_cycle) begin
             if (cycle_now == taken_at) selftest_req = 1'b1;
@@ -989,24 +1204,25 @@ module tb_glint_lockstep
           u_harness.latency_table(side[0], obs_bit, flip_cycle, trip_at, trip_cause);
           expect_trip(what, trip_at, trip_cause);
           expect_idle_failed(what);
+          u_harness.expect_value({what, ": selftest_bit_o"}, 64'(selftest_bit), 64'(LSM_BIT_NONE));
         end
       end
     end
   endtask
 
   task automatic test_selftest_abort();
-    u_harness.set_cycle_limit(8000);
+    u_harness.set_cycle_limit(12000);
     for (int unsigned kind = 0; kind < NUM_KINDS; kind++) begin
       for (int unsigned requested = 0; requested < 2; requested++) begin
         int unsigned step_index;
         int unsigned taken_at;
         int unsigned step_cycle;
-        int unsigned group;
         int unsigned lane;
+        int unsigned obs_bit;
         new_segment();
         step_index = $urandom_range(STEP_COUNT - 1, 0);
-        group = step_index / LSM_NUM_LANES;
-        lane = step_index % LSM_NUM_LANES;
+        lane = lsm_step_lane(step_index);
+        obs_bit = lsm_step_bit(step_index);
         if (requested != 0) begin
           run_until($urandom_range(SETTLED_CYCLE + 10, SETTLED_CYCLE));
           selftest_req = 1'b1;
@@ -1018,12 +1234,12 @@ module tb_glint_lockstep
         run_until(step_cycle);
         case (kind)
           KIND_PRI_FS: flip_now(1'b1, u_harness.bit_mask(LSM_FAIL_SAFE_BIT));
-          KIND_ST: u_harness.force_lane(group, lane);
-          default: flip_now(1'b0, u_harness.bit_mask(lsm_injected_bit(kind - 1)));
+          KIND_ST: u_harness.force_bit(lane, obs_bit);
+          default: flip_now(1'b0, u_harness.bit_mask(lsm_group_low_bit(kind - 1)));
         endcase
         next_cycle();
-        if (kind == KIND_ST) u_harness.release_lane(group, lane);
-        for (int unsigned index = 0; index < 2 * STEP_COUNT; index++) begin
+        if (kind == KIND_ST) u_harness.release_bit(lane, obs_bit);
+        for (int unsigned index = 0; index < 2 * STEPS_PER_LANE; index++) begin
           expect_idle_failed($sformatf(
                              "kind %0d in step %0d, cycle %0d", kind, step_index, cycle_now));
           checks.check_count++;
@@ -1049,6 +1265,7 @@ module tb_glint_lockstep
       int unsigned kind;
       kind = round % 4;
       flit_percent = 80;
+      psen_high_percent = 0;
       new_segment();
       check_power_on_steps($sformatf("after reset %0d", round));
       case (kind)
@@ -1062,7 +1279,7 @@ module tb_glint_lockstep
           // mid-self-test, requested
           selftest_req = 1'b1;
           run_cycles($urandom_range(STEP_COUNT, 1));
-          if (lsm_is_step(u_harness.u_monitor.model.state())) kinds_seen[kind]++;
+          if (u_harness.u_monitor.model.running()) kinds_seen[kind]++;
         end
         2: begin
           // in fail-safe after a difference
@@ -1074,7 +1291,7 @@ module tb_glint_lockstep
           // in the middle of the power-on self-test
           apply_reset(1);
           run_until($urandom_range(STEP_COUNT - 1, 0));
-          if (lsm_is_step(u_harness.u_monitor.model.state())) kinds_seen[kind]++;
+          if (u_harness.u_monitor.model.running()) kinds_seen[kind]++;
         end
       endcase
       apply_reset($urandom_range(4, 1));
@@ -1115,32 +1332,31 @@ module tb_glint_lockstep
       force_rate = (phase % 2 == 0) ? 0 : 30;
       for (int unsigned index = 0; index < 1500; index++) begin
         bit forced;
-        int unsigned forced_group;
+        int unsigned forced_bit;
         int unsigned forced_lane;
         next_cycle();
         forced = 1'b0;
-        forced_group = 0;
+        forced_bit = 0;
         forced_lane = 0;
         if ($urandom_range(999, 0) < flip_rate) begin
           flip_now(chance(50), u_harness.bit_mask($urandom_range(LSM_OBS_W - 1, 0)));
         end
         if ($urandom_range(999, 0) < flip_rate / 4)
           flip_now(1'b1, u_harness.bit_mask(LSM_FAIL_SAFE_BIT));
-        // a blind lane only in its own step, where the twin keeps comparing
-        if (lsm_is_step(
-                u_harness.u_monitor.model.state()
-            ) && $urandom_range(
-                999, 0
-            ) < force_rate) begin
+        // a blind lane only in its own step, where the twin keeps comparing:
+        // the step's XOR, or every other time the lane's flag net
+        if (u_harness.u_monitor.model.running() && $urandom_range(999, 0) < force_rate) begin
           forced = 1'b1;
-          forced_group = lsm_step_group(u_harness.u_monitor.model.state());
-          forced_lane = lsm_step_lane(u_harness.u_monitor.model.state());
-          u_harness.force_lane(forced_group, forced_lane);
+          forced_lane = u_harness.u_monitor.model.step_lane();
+          forced_bit = u_harness.u_monitor.model.step_bit();
+          if (forced_steps % 2 == 0) u_harness.force_bit(forced_lane, forced_bit);
+          else u_harness.force_lane(lsm_group_of_bit(forced_bit), forced_lane);
           forced_steps++;
         end
         if (forced) begin
           next_cycle();
-          u_harness.release_lane(forced_group, forced_lane);
+          if (forced_steps % 2 == 1) u_harness.release_bit(forced_lane, forced_bit);
+          else u_harness.release_lane(lsm_group_of_bit(forced_bit), forced_lane);
         end
         if (fail_safe === 1'b1 && $urandom_range(999, 0) < 5 * reset_rate) begin
           trips_by_cause[cause]++;
@@ -1154,7 +1370,7 @@ module tb_glint_lockstep
     end
     $display("random: %0d resets, %0d blind steps, %0d differences, %0d flits released", resets,
              forced_steps, flips_applied, u_harness.u_monitor.release_count);
-    for (int unsigned index = 1; index <= 13; index++) begin
+    for (int unsigned index = 1; index <= 15; index++) begin
       if (trips_by_cause[index] != 0) begin
         $display("random: %0d trips with cause %s", trips_by_cause[index], lsm_cause_name(
                  lsm_cause_t'(index)));
@@ -1201,6 +1417,9 @@ module tb_glint_lockstep
       "selftest_reset": test_selftest_reset();
       "selftest_request": test_selftest_request();
       "selftest_stuck_lane": test_selftest_stuck_lane();
+      "selftest_stuck_bit": test_selftest_stuck_bit();
+      "selftest_stuck_qualifier": test_selftest_stuck_qualifier();
+      "selftest_fetch_wait": test_selftest_fetch_wait();
       "selftest_real_mismatch": test_selftest_real_mismatch();
       "selftest_abort": test_selftest_abort();
       "reset_in_operation": test_reset_in_operation();
