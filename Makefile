@@ -51,8 +51,14 @@ lint:
 	# With several files verible wants --inplace; --verify keeps it from writing.
 	verible-verilog-format --verify --inplace $(SV_FILES)
 
+# The regression is built once, with line, expression and user coverage on,
+# so that make coverage reads the data of this same run instead of building
+# and running every bench a second time.
+COVERAGE_VFLAGS := --coverage-line --coverage-expr --coverage-user
+SIM             := build/sim
+
 test:
-	bash tests/regress.sh
+	REGRESS_SIM=$(SIM) REGRESS_VFLAGS="$(COVERAGE_VFLAGS)" bash tests/regress.sh
 
 # Every block's builds of lint/<top>.elab: each "elab <name> [-G P=V ...]"
 # must pass the checks of lint/elab.tcl, each "refuse <P> <V> [-G ...]" must be
@@ -61,9 +67,10 @@ test:
 elab:
 	mkdir -p $(ELAB)
 	rm -f $(ELAB)/*.verdict
-	# run <block> <kind> <name|P> [V] [-G P=V ...]: writes <block>_<name>.verdict
+	# run <block> <line> <kind> <name|P> [V] [-G P=V ...]: writes a .verdict
 	run() {
-	  local block=$$1 kind=$$2 name=$$3 stem
+	  local block=$$1 line=$$2 kind=$$3 name=$$4 stem
+	  shift
 	  if [[ $$kind == elab ]]; then
 	    stem=$(ELAB)/$${block}_$$name
 	    if $(YOSYS) -l $$stem.log -p "tcl lint/elab.tcl $$block $$stem $${*:4}" >/dev/null 2>&1; then
@@ -72,7 +79,8 @@ elab:
 	      echo "elab: $$block $$name FAILED, see $$stem.log"
 	    fi >$$stem.verdict
 	  else
-	    stem=$(ELAB)/$${block}_refuse_$${name}_$$4
+	    # The line number keeps two refusals of the same value apart.
+	    stem=$(ELAB)/$${block}_refuse_$${name}_$${4}_line$$line
 	    if $(YOSYS) -l $$stem.log -p "tcl lint/elab.tcl $$block $$stem -G $$name=$$4 $${*:5}" >/dev/null 2>&1; then
 	      echo "elab: $$block $$name=$$4 was accepted: FAILED"
 	    elif grep -q "$$name = $$4 is outside" $$stem.log; then
@@ -84,25 +92,24 @@ elab:
 	}
 	for block in $(BLOCKS); do
 	  test -f lint/$$block.elab || { echo "elab: $$block has no lint/$$block.elab"; exit 1; }
+	  line=0
 	  while read -r kind rest; do
+	    line=$$((line + 1))
 	    [[ -z $$kind || $$kind == \#* ]] && continue
-	    [[ $$kind == elab || $$kind == refuse ]] || { echo "elab: lint/$$block.elab: cannot parse $$kind $$rest"; exit 1; }
+	    [[ $$kind == elab || $$kind == refuse ]] || { echo "elab: lint/$$block.elab:$$line: cannot parse $$kind $$rest"; exit 1; }
 	    while (($$(jobs -rp | wc -l) >= $$(nproc))); do wait -n || true; done
-	    run $$block $$kind $$rest &
+	    run $$block $$line $$kind $$rest &
 	  done <lint/$$block.elab
 	done
 	wait
 	cat $(ELAB)/*.verdict
 	! grep -q FAILED $(ELAB)/*.verdict
 
-# Line, branch and expression coverage of the RTL over the whole regression,
-# and the cover points of every test plan; the regression itself must pass.
-COVERAGE := build/coverage
-
-coverage:
-	REGRESS_SIM=$(COVERAGE)/sim REGRESS_VFLAGS="--coverage-line --coverage-expr --coverage-user" \
-	  bash tests/regress.sh
-	python3 tests/coverage/check_coverage.py $(COVERAGE)/sim | tee $(COVERAGE)/report.txt
+# Line, branch and expression coverage of the RTL over the whole regression
+# of make test, and the cover points of every test plan; it needs a passing
+# make test of this tree, which it runs first.
+coverage: test
+	python3 tests/coverage/check_coverage.py $(SIM) | tee $(SIM)/coverage_report.txt
 
 # Proofs of every block's key control properties: every task of every
 # tests/formal/<top>.sby, side by side, one solver process each. Work folders
@@ -172,6 +179,12 @@ gate:
 	verilator --binary --timing --assert -j 0 --x-initial unique --x-assign unique --top-module $(GATE_TOP) \
 	  -Mdir $(GATE)/rtl $(VLT) -f $$list >$(GATE)/rtl_build.log
 	cells=$$PDK_ROOT/sky130A/libs.ref/sky130_fd_sc_hd/verilog
+	# Icarus 13 cannot read the solver's RTL: a bench whose Icarus file list
+	# names the solver's translation gets Yosys's plain-Verilog version of it.
+	if grep -q glint_solver_translated.v tests/gate/$(BLOCK).icarus.f; then
+	  $(YOSYS) -l $(GATE)/solver_translate.log -p "read_slang -D SYNTHESIS -f rtl/glint_solver.f --top glint_solver; \
+	    proc; bwmuxmap; opt_clean; write_verilog -noattr $(GATE)/glint_solver_translated.v"
+	fi
 	iverilog -g2012 -DFUNCTIONAL -DUNIT_DELAY=#1 -s $(GATE_TOP) -o $(GATE)/$(GATE_TOP).vvp \
 	  -c tests/gate/$(BLOCK).icarus.f $$cells/primitives.v $$cells/sky130_fd_sc_hd.v $(GATE_NETLIST)
 	netlist=$$(basename $(GATE_NETLIST) .v)
@@ -186,4 +199,4 @@ gate:
 	done
 
 clean:
-	rm -rf build/sim build/elab build/coverage build/formal build/mutants build/pnr build/gate
+	rm -rf build/sim build/lint build/elab build/formal build/mutants build/pnr build/gate
