@@ -424,3 +424,33 @@ cp_lockstep_reset_in_fail_safe              ``rst_ni`` falls while ``fail_safe_o
 cp_lockstep_reset_flit_in_delay             ``rst_ni`` falls while a primary flit is in the
                                             delay line, sent and not yet released
 ==========================================  ==================================================
+
+Formal proofs
+=============
+
+``make formal`` runs ``tests/formal/glint_lockstep.sby``: SymbiYosys in prove
+mode (k-induction with yices, or PDR), on the comparator with every
+solver-side input free, at DELAY_CYCLES 0, 2 and 8. Groups: ``release``
+(no flit leaves unless it is the delayed primary flit of a cycle in which
+every group matched and nothing tripped, with its data; none lost),
+``trip`` (any difference in any compared bit, the code byte while both
+fetch, trips in one clock in every self-test state), ``fail_safe`` (sticky
+fail-safe and cause, no release and no input credit from then on, the cause
+priority, the failing-bit register) and ``delay`` (the shadow's reset,
+stream and compared bundle exactly DELAY_CYCLES behind). Cover tasks show
+each antecedent reachable. Not proved: the self-test's step order, length
+and done/pass timing (the unit bench's self-test tests check them).
+
+The same properties run as concurrent SVA, bound into the unit bench, in
+``tests/cases/formal_sva_lockstep.list`` (builds ``formal_sva_lockstep_d0``,
+``_d2``, ``_d8``, every unit test).
+
+Mutants
+=======
+
+``make mutants`` runs the 30 deliberate one-line faults of
+``tests/mutants/glint_lockstep.tsv`` (15 control, 15 data, drawn once with
+shuf over the comparator's logic lines), each in its own copy, against the
+test its row names; five rows are equivalent, each proved by the eqy file
+its row names (three enum values that no tool can build differently, a
+synthesis attribute, a width check that holds for both instances).
