@@ -362,6 +362,13 @@ out_credit_overflow      the receiver returns one credit too many: trip; one
                          extra credit while a flit's credit is owed is legal;
                          an extra credit in the cycle of a push with every
                          credit in hand trips and the push does not happen
+out_credit_flit_cycle    corner: credit pulses in the cycle of a sent flit
+                         (``out_valid_o`` high), where the push has spent a
+                         credit: an extra credit there is counted, not an
+                         overflow, and the held-back credit of that flit
+                         then trips in its own cycle; a second extra credit
+                         in the cycle right after the flit trips there, and
+                         the flit still reaches the receiver
 first_trip_wins          each cause first, then every later cause that can be
                          provoked from outside (a flit with no credit, an
                          excess credit, both in one cycle, a wait past
@@ -563,5 +570,9 @@ eqy nor waived (at most two, with reasons) or fewer than 30 rows fails the
 target. Three rows are caught first by a design assertion: m11 (the reset
 value of the fetch address, which no port shows since the first fetch
 overwrites it) only by ``a_reset_values``; m16 and m21 also by the bench's
-own checks when assertions are off. m04 (a credit overflow in the cycle of a
-sent flit) is caught only by the supervisor bench's ``random`` test.
+own checks when assertions are off. m04 (a credit overflow ignored in the
+cycle of a sent flit) is caught only by the supervisor bench's ``random``
+test: at the top the two never meet, since a flit on ``out_valid_o`` means
+its push spent a credit, so K is below OUT_CREDITS in that cycle and no
+pulse there can overflow. ``out_credit_flit_cycle`` runs that cycle at
+the top and passes with m04 planted.

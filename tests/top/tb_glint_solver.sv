@@ -1880,6 +1880,99 @@ module tb_glint_solver
     end
   endtask
 
+  // Output-credit pulses in the cycle of a sent flit (out_valid_o high).
+  // The flit's push spent a credit, so K is at most OUT_CREDITS - 1 in that
+  // cycle and a pulse there is counted, never a credit overflow, even one
+  // not owed; the overflow comes with the first pulse that finds
+  // K = OUT_CREDITS, here in the cycle right after the flit. The expected
+  // trips come from the retire monitor's count of K.
+  task automatic wait_push_retire(input string what);
+    for (int unsigned c = 0; c < 50; c++) begin
+      tick();
+      if (u_dut.retire === 1'b1 && op_pushes(code_image[u_dut.retire_pc])) return;
+    end
+    report_error($sformatf("%s: no push retired within 50 cycles", what));
+  endtask
+
+  task automatic expect_flit_cycle(input string what, input bit [7:0] data);
+    expect_bit($sformatf("%s: out_valid_o", what), out_valid, 1'b1);
+    expect_byte($sformatf("%s: out_data_o", what), out_data, data);
+    expect_bit($sformatf("%s: out_credit_i", what), out_credit, 1'b1);
+    if (out_credits != OUT_CREDITS - 1) begin
+      report_error($sformatf(
+                   "%s: %0d credits in hand, expected %0d", what, out_credits, OUT_CREDITS - 1));
+    end
+  endtask
+
+  task automatic t_out_credit_flit_cycle();
+    glint_program prog;
+    int unsigned flit_cycle, credit_cycle, flits_before;
+    prog = echo_program();
+    set_cycle_limit(5000);
+    u_receiver.set_delays(1, 2);
+    u_sender.set_gaps(0, 0);
+
+    // An extra credit in the cycle of the flit, whose own credit is held
+    // back: counted, K back to OUT_CREDITS, no trip. The held-back credit
+    // is then the excess one and trips in the cycle it comes.
+    start_program(prog);
+    u_receiver.withhold(1'b1);
+    tick(10);
+    flits_before = matched_q.size();
+    u_sender.send(8'h5A);
+    wait_push_retire("extra credit");
+    // The pulse asked for now comes in the next cycle, the flit's.
+    u_receiver.extra_credit();
+    tick();
+    flit_cycle = cur_cycle;
+    expect_flit_cycle("extra credit in the flit cycle", 8'h5A);
+    for (int unsigned c = 0; c < 10; c++) begin
+      expect_bit($sformatf("fail_safe_o %0d cycles after the flit cycle %0d", c, flit_cycle),
+                 fail_safe, 1'b0);
+      tick();
+    end
+    if (out_credits != OUT_CREDITS) report_error("the extra credit was not counted");
+    if (u_receiver.extra_was_excess()) report_error("the extra credit counted as an excess");
+    if (matched_q.size() != flits_before + 1) report_error("the flit did not reach the receiver");
+    u_receiver.withhold(1'b0);
+    wait_event(EVENT_OUT_CREDIT, 10, credit_cycle);
+    if (out_credits != OUT_CREDITS) report_error("the owed credit came with credits not full");
+    check_trip_at(credit_cycle, TRIP_OUT_CREDIT_OVERFLOW);
+
+    // Two extra credits, in the flit cycle and the cycle after it: the
+    // first brings K to OUT_CREDITS, the second overflows in its cycle, the
+    // first cycle after the flit in which an overflow can be.
+    start_program(prog);
+    u_receiver.withhold(1'b1);
+    tick(10);
+    flits_before = matched_q.size();
+    u_sender.send(8'hA5);
+    wait_push_retire("two extra credits");
+    u_receiver.extra_credit();
+    tick();
+    flit_cycle = cur_cycle;
+    expect_flit_cycle("first extra credit in the flit cycle", 8'hA5);
+    expect_bit("fail_safe_o in the flit cycle", fail_safe, 1'b0);
+    u_receiver.extra_credit();
+    tick();
+    credit_cycle = cur_cycle;
+    if (credit_cycle != flit_cycle + 1) report_error("the second extra credit came late");
+    expect_bit("out_credit_i after the flit cycle", out_credit, 1'b1);
+    expect_bit("out_valid_o after the flit cycle", out_valid, 1'b0);
+    if (out_credits != OUT_CREDITS) begin
+      report_error(
+          $sformatf(
+          "%0d credits in hand after the flit cycle, expected %0d", out_credits, OUT_CREDITS));
+    end
+    check_trip_at(credit_cycle, TRIP_OUT_CREDIT_OVERFLOW);
+    if (!u_receiver.extra_was_excess()) report_error("the second extra credit was no excess");
+    if (matched_q.size() != flits_before + 1) report_error("the flit did not reach the receiver");
+    u_receiver.withhold(1'b0);
+    $display("out_credit_flit_cycle: flit in cycle %0d, overflow trip in cycle %0d", flit_cycle,
+             credit_cycle);
+    expect_event("cp_trip_out_credit_overflow");
+  endtask
+
   // Watchdog: trip cycle exact from reset and from a flit; a flit in the last
   // permitted cycle prevents the trip, one a cycle later does not. Each
   // expected trip cycle is written from the specification's count; the trip
@@ -2368,7 +2461,7 @@ module tb_glint_solver
   end
 
   function automatic bit known_test(input string name);
-    return name inside {"instr_each", "instr_timing", "perf_scan", "route_scan", "stall_pop_resume", "stall_push_resume", "random_prog", "reset_in_operation", "addc_ff_01_carry", "rel_wrap_negative", "pop_stall_credit_return", "reset_mid_stall", "illegal_opcode", "in_overflow", "out_credit_overflow", "watchdog", "first_trip_wins"};
+    return name inside {"instr_each", "instr_timing", "perf_scan", "route_scan", "stall_pop_resume", "stall_push_resume", "random_prog", "reset_in_operation", "addc_ff_01_carry", "rel_wrap_negative", "pop_stall_credit_return", "reset_mid_stall", "illegal_opcode", "in_overflow", "out_credit_overflow", "out_credit_flit_cycle", "watchdog", "first_trip_wins"};
   endfunction
 
   // One process per test, so that each test is compiled on its own.
@@ -2488,6 +2581,14 @@ module tb_glint_solver
     wait (test_started);
     if (test_name == "out_credit_overflow") begin
       t_out_credit_overflow();
+      finish_test(1'b1);
+    end
+  end
+
+  initial begin
+    wait (test_started);
+    if (test_name == "out_credit_flit_cycle") begin
+      t_out_credit_flit_cycle();
       finish_test(1'b1);
     end
   end
