@@ -455,3 +455,36 @@ cp_sys_stale                   the driver's command expires while the solver run
 cp_sys_reset_in_scan           ``rst_ni`` falls while a drive runs and a flit or a credit is
                                in flight
 =============================  ===============================================================
+
+Formal proofs
+=============
+
+``make formal`` runs ``tests/formal/glint_vital_driver.sby``: SymbiYosys in
+prove mode (k-induction with yices), with every input free but reset in
+the first cycle. The checker keeps its own model of the specification and
+ties it to the observation nets by lemmas proved in every task. Groups:
+``health`` (``healthy_i`` low stops every drive and the master enable the
+next clock and holds them to reset), ``global`` (every flag sticky and set
+by its own cause; a global fault stops everything), ``run`` (a drive
+toggles only after a cycle in which it was commanded, fresh, healthy and
+fault-free), ``frame`` (every half exactly HALF_PERIOD_CYCLES, slot edges
+only on their slots and at least READBACK_CYCLES + 1 apart, start within
+HALF_PERIOD_CYCLES + 1 clocks) and ``credit`` (credit conservation, a credit
+exactly the cycle after a taken flit), at the default build and at a small
+one (3 outputs, 16, 3, 64, 1), the frame also at two more; a cover task
+reaches every antecedent. Not proved: the separation of stop edges (the
+specification limits separation to slot edges), the wiring faults'
+detection cycles (the unit bench's wiring tests check them), the
+synchronizer beyond two ideal flops.
+
+The same properties run as concurrent SVA bound into the unit bench, in
+``tests/cases/formal_sva_vital.list`` (builds ``formal_sva_vital_default``
+and ``formal_sva_vital_small``).
+
+Mutants
+=======
+
+``make mutants`` runs the 30 deliberate one-line faults of
+``tests/mutants/glint_vital_driver.tsv`` (15 control, 15 data, drawn once
+with shuf over the driver's units and ``glint_sync``), each in its own copy,
+against the test its row names.
