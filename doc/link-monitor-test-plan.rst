@@ -1,0 +1,312 @@
+=============================
+glint_link_monitor: test plan
+=============================
+
+.. contents::
+   :local:
+   :depth: 1
+
+Tests of the credit-channel link monitor, written from its specification,
+*glint_link_monitor: credit-channel link monitor*, and from the shared APB
+interface, *glint_apb_slave: shared APB3 slave port*; "the specification"
+below is the first.
+
+Approach
+========
+
+As in the solver's test plan, section "Approach": module-based SystemVerilog
+on Verilator (``--binary --timing --assert``), self-checking tests, expected
+values from the cycle model or from an expectation written in the test from
+the specification, never from the design. Every test has a cycle watchdog,
+runs from random initial state (``--x-initial unique``,
+``+verilator+rand+reset+2``), prints its seed and its measured figures and
+ends with ``TEST PASSED`` or ``TEST FAILED``; ``+TEST=<name>`` and
+``+SEED=<n>`` select the test and the seed.
+
+Two layers of checks run in every test. The harness compares every output
+(``alarm_o``, ``prdata_o``, ``pready_o``, ``pslverr_o``) and the three
+observation points (``u_credit.credits_q``, ``error_strobes``,
+``u_counters.cycle_q``) with the cycle model in every cycle, so every
+register read is predicted. On top, each directed test checks the cycles and
+values the specification gives for its case (cause cycles of the strobes,
+``alarm_o``'s rise and fall, register values read over APB) with numbers it
+computes itself.
+
+Environment
+===========
+
+``tests/glint_link_monitor/`` holds the block's benches, each folder with
+its ``tb.f``, which starts with ``-f rtl/glint_link_monitor.f`` (the system
+bench's with ``-f rtl/glint_solver.f`` before it).
+
+=================================  ==============================================================
+piece                              what it does
+=================================  ==============================================================
+``glint_link_model_pkg``           class ``glint_link_model``: a cycle model of the
+(``common/``)                      specification and of the APB adapter's transfer, written from
+                                   them and not from the RTL or from ``glint_link_pkg``. Each
+                                   step takes one cycle's channel and APB inputs as sampled at
+                                   the edge, gives the cycle's five cause strobes and moves to
+                                   the next cycle: H, the outstanding flits with their send
+                                   cycles (each timed on its own deadline, in absolute cycles,
+                                   so without the RTL's modulo stamps), frame position,
+                                   expected number with resync, the idle stretch, the
+                                   saturating counters, the flit number, the capture with its
+                                   kind set and priority, FLAGS with W1C, MASK, CLEAR with "the
+                                   new event wins", ``alarm_o``, and PREADY, PSLVERR and PRDATA
+                                   of the adapter; ``read_reg`` gives every register of the map
+``glint_link_harness``             clock, reset, the monitor, the APB master BFM and the
+(``common/``)                      falling-edge monitor that compares the outputs and
+                                   observation points with the model in every cycle; records of
+                                   the design's cause cycles and ``alarm_o`` edges for the tests;
+                                   the cover points both benches share; the tasks of the tests
+                                   (ticks, resets at random points of a cycle, register reads
+                                   and writes with the test's expectation)
+``glint_apb_master_bfm``           the shared APB3 master (*glint_apb_slave*, section "The
+(``tests/common/``)                master BFM"): PSEL, PENABLE, PWRITE, PADDR and PWDATA from
+                                   flops, ``apb_read`` and ``apb_write``, a ``back_to_back``
+                                   bit, a PREADY bound of 16 cycles that ends the test, and the
+                                   slave-side protocol checks; a transfer cut by reset returns
+                                   PSLVERR and counts as lost
+``glint_link_channel_driver``      the unit bench's channel: sender and receiver in one module,
+(``unit/``)                        wires from flops. As a clean pair it sends with random gaps
+                                   and returns credits after random delays with random
+                                   withholding on the run's seed; a guard sends at the latest
+                                   in the FLIT_TIMEOUT_CYCLES-th idle cycle and returns each
+                                   credit at the latest in its flit's deadline cycle, so the
+                                   clean pair also works the two edges where nothing may flag.
+                                   Forces of the next cycle's valid, credit and data, and a
+                                   sequence skip, inject the errors
+``tb_glint_link_monitor``          the unit bench: channel driver and harness
+(``unit/``)
+``tb_glint_link_system``           the system bench: a glint_solver with the solver's code-store
+(``system/``)                      model, sender BFM on its input channel, receiver BFM on its
+                                   output channel, program emitter and instruction-set model;
+                                   the monitor taps ``out_valid_o``, ``out_data_o`` and the
+                                   receiver's ``out_credit_i`` (CREDITS = OUT_CREDITS); every
+                                   solver flit is checked against the instruction-set model
+=================================  ==============================================================
+
+Regression builds
+=================
+
+The list format is the solver's test plan's, section "Regression lists".
+
+=======================  =============  ============================================================
+list                     build          parameters
+=======================  =============  ============================================================
+``link_monitor_unit``    lm_default     CREDITS 4, FRAME_FLITS 8, SEQ_BITS 4, FLIT_TIMEOUT_CYCLES
+                                        4096, CREDIT_TIMEOUT_CYCLES 4096 (the defaults)
+``link_monitor_unit``    lm_min         1, 1, 1, 16, 16: the smallest legal build (every flit a
+                                        header, one credit, the shortest timeouts)
+``link_monitor_unit``    lm_odd         3, 5, 3, 17, 23: queue, frame and number fill no power
+                                        of two, timeouts of different lengths
+``link_monitor_unit``    lm_wide        16, 64, 8, 16, 24: the widest queue, frame and number,
+                                        the shortest flit timeout
+``link_monitor_system``  lmsys_default  solver IN_CREDITS 4, OUT_CREDITS 4, WDOG_CYCLES 4096;
+                                        monitor FRAME_FLITS 8, SEQ_BITS 4, timeouts 4096
+``link_monitor_system``  lmsys_short    solver 4, 2, 4096; monitor FRAME_FLITS 3, SEQ_BITS 3,
+                                        FLIT_TIMEOUT_CYCLES 700, CREDIT_TIMEOUT_CYCLES 200
+=======================  =============  ============================================================
+
+Runs: every unit test but the saturation tests on each build at seeds 1 and
+2 (``clean_random`` and ``random`` at 1 to 3 on lm_default); ``saturation``
+at seed 1 on every build; ``saturate_timeouts`` at seed 1 on lm_wide, where
+16 credits time out per burst and the flit timeout is the shortest legal
+(about 1.4 million cycles for 65,536 of each). Every system test on both
+system builds at seeds 1 to 3.
+
+``make elab`` reads glint_link_monitor at the builds of
+``lint/glint_link_monitor.elab`` (the designer's list: the default, the
+smallest legal build, lm_odd's parameters and the largest build) and checks
+the refusals of every parameter just outside its range. No bench runs the
+largest build's timeouts (16,777,216 cycles).
+
+Unit tests
+==========
+
+``tb_glint_link_monitor``, every test against the model in every cycle.
+
+====================  ==================================================================
+test                  what it shows
+====================  ==================================================================
+reset_values          each register read first after a reset: ID, CONFIG of the build,
+                      FLAGS 0, MASK 1Fh, CLEAR 0, CREDIT_MODEL H = CREDITS, every
+                      counter and the capture 0, CYCLE = the setup cycle; outputs low in
+                      reset; ``alarm_o`` low in cycle 0
+clean_random          12 phases of a clean pair, each 4,000 cycles plus three timeouts:
+                      a flit as often as credits allow, short gaps with bursts of
+                      withholding, gaps and holds past both timeouts (the guard sends
+                      and returns at the last permitted cycle), and mixed; background
+                      reads of random registers: no cause, no alarm, FLAGS 0, the
+                      counters equal to the driver's flits, headers and credits
+no_credit             a flit with H = 0: NO_CREDIT in its cycle only, flag and
+                      ``alarm_o`` in the next, ERR_NO_CREDIT 1, the capture (kind 0, set
+                      00001b, the flit's byte and number, the cycle); a flit with H = 0
+                      beside a credit pulse is no credit all the same; the capture
+                      keeps the first
+overflow              a credit with H = CREDITS and no flit: CREDIT_OVERFLOW, byte 00h
+                      in the capture; again beside a flit (the flit takes its credit)
+sequence              the first header after reset sets the number whatever it is; a
+                      wrong number: one error, the frames after it clean (resync); skips
+                      under the clean pair count once each, a single corrupted number
+                      followed by the old numbering counts twice (the specification's
+                      limitation)
+flit_timeout          a sender that never starts: cause in FLIT_TIMEOUT_CYCLES - 1, flag
+                      in FLIT_TIMEOUT_CYCLES, one error however long the stretch; after
+                      a flit in f the stretch starts in f + 1 (f + 2 at CREDITS 1): the
+                      cause at its exact cycle; a flit in the stretch's
+                      FLIT_TIMEOUT_CYCLES-th cycle: none; the check re-armed after it
+credit_timeout        CREDITS flits with every credit withheld: each times out in its
+                      own cycle s + CREDIT_TIMEOUT_CYCLES, the ones behind the oldest
+                      too; credits returned in the deadline cycles themselves: none;
+                      one cycle late: the oldest and every flit behind it time out
+error_pairs           from a fresh reset each: no credit and sequence on one header; no
+                      credit and credit timeout; overflow and sequence; overflow and
+                      flit timeout; sequence and credit timeout (CREDITS >= 2 +
+                      (CTO - 1) / (FTO - 1)); both timeouts (FTO <= CTO < 2 FTO,
+                      CREDITS 2 with equal timeouts, else 3); the triple no credit,
+                      sequence and credit timeout. Each: the strobes of exactly that set
+                      in that cycle, every flag of the set, each counter, the capture's
+                      kind set and lowest kind. Overflow with credit timeout, and any
+                      set with both NO_CREDIT and CREDIT_OVERFLOW, cannot happen (H
+                      would be CREDITS and below it at once); a build where a pair
+                      cannot happen alone says so in its log
+saturation            flits every clock with no credit and every header on one number,
+                      then a credit every clock with all held: FLIT_COUNT,
+                      CREDIT_COUNT, ERR_NO_CREDIT and ERR_OVERFLOW at FFFFh and staying
+                      there, and FRAME_COUNT and ERR_SEQUENCE too on frames of up to 8
+                      flits (lm_wide's 64-flit frames would take 4 million cycles)
+saturate_timeouts     bursts whose credits all time out and stretches that time out:
+                      ERR_CREDIT_TIMEOUT and ERR_FLIT_TIMEOUT at FFFFh
+apb_access            every register read; a write to every RO word: PSLVERR, nothing
+                      changes; unmapped words read and written: PSLVERR, PRDATA 0;
+                      misaligned reads and writes of FLAGS, MASK and CLEAR: PSLVERR and
+                      no effect; MASK written and read back (unused bits ignored), FLAGS
+                      and CLEAR writes of unused bits do nothing, CLEAR reads 0; 40
+                      back-to-back transfers; the read latency
+w1c_clear             W1C of each flag alone; ``alarm_o`` falls the cycle after the
+                      write's setup cycle; a masked flag raises no alarm, unmasking
+                      raises it the cycle after, masking drops it; CLEAR bit 0 clears
+                      the eight counters and not CYCLE; CLEAR bit 1 returns the capture
+                      to 0, the next error is captured with the flit number that never
+                      stopped
+clear_race            in one cycle: W1C of a flag and its check's cause (the flag stays
+                      set); W1C of one flag while another causes; CLEAR of the counters
+                      beside a flit with an overflowing credit (FLIT_COUNT, CREDIT_COUNT
+                      and ERR_OVERFLOW 1, the others 0); CLEAR of the capture beside a
+                      new error (the capture holds the new error); W1C of every flag
+                      beside a wrong header (only SEQUENCE left)
+reset_mid_frame       12 resets at random points of a cycle, mid-frame with flits
+                      outstanding and an APB transfer in flight: monitor and channel
+                      together (no cause after, the transfer lost), and every third the
+                      monitor alone while the channel runs on (the model predicts what
+                      it flags)
+flit_rate             a flit every clock with credits (CREDITS >= 2): every one counted;
+                      a flit every clock with none held: every one counted and flagged;
+                      prints flits per clock
+random                40 phases of clean pair, random wires, clean pair with random
+                      forces and skips, and unguarded random gaps and holds; a host that
+                      reads, writes W1C, MASK and CLEAR at random, with bad addresses and
+                      back-to-back transfers; random resets; against the model
+====================  ==================================================================
+
+System tests
+============
+
+``tb_glint_link_system``. The scan program sends a frame header (the
+sequence number in R5) with ``MOV R7,A``, pops a control byte, adds it and 1
+to the number with ``SETB C`` and ``ADDC A,R6``, then pops FRAME_FLITS - 1
+status bytes and sends each XORed with a mask; so FRAME_FLITS is the scan's
+flit count. The sender BFM feeds control bytes of 0 (1 to skip a number) and
+random status bytes; the receiver BFM returns credits after 1 to 6 cycles
+with random withholding (30 %, periods up to 8 cycles).
+
+====================  ==================================================================
+test                  what it shows
+====================  ==================================================================
+sys_clean             300 scans: every flit as the instruction-set model predicts, every
+                      register read as the cycle model predicts; no cause, no alarm,
+                      FLAGS 0, FLIT_COUNT, FRAME_COUNT and CREDIT_COUNT equal to the
+                      channel's flits, headers and credits
+sys_overflow          the feed stops, every credit comes home, the receiver returns one
+                      more: CREDIT_OVERFLOW in the pulse's cycle (the solver trips on
+                      it too), flag, counter, capture (byte 00h, the flit number) read
+                      over APB
+sys_credit_timeout    the receiver withholds every credit: the solver spends its
+                      OUT_CREDITS and stalls; each flit's CREDIT_TIMEOUT in its own
+                      cycle s + CREDIT_TIMEOUT_CYCLES, ERR_CREDIT_TIMEOUT = OUT_CREDITS,
+                      the capture at the oldest's deadline, CREDIT_MODEL all outstanding
+sys_sequence_skip     the program skips one number: SEQUENCE on the header that skipped
+                      (found from the header bytes on the wire), once; 40 frames after
+                      it clean
+sys_reset             six resets of solver, sender, receiver and monitor in operation:
+                      no cause before or after any of them
+====================  ==================================================================
+
+Targets
+=======
+
+=====================================  ==========================================================
+figure                                 measured by
+=====================================  ==========================================================
+every check flags in the cycle after   no_credit, overflow, sequence, flit_timeout,
+its cause                              credit_timeout (``alarm_o``'s rise against the cause
+                                       cycle; each prints the flag latency); the harness
+                                       compares the flags and ``alarm_o`` with the model in
+                                       every cycle of every test
+flits monitored, one per clock         flit_rate (prints flits per clock), saturation
+timeouts at their exact cycle          flit_timeout, credit_timeout, error_pairs,
+                                       sys_credit_timeout
+APB read latency, 2 clocks             apb_access (prints it, from the BFM's setup and ready
+                                       edges)
+=====================================  ==========================================================
+
+Cover points
+============
+
+Each name is a ``cover property`` of that label: those starting ``cp_sys_``
+in the system bench, the others in the harness both benches share.
+
+======================================  ===========================================================
+cover point                             event
+======================================  ===========================================================
+cp_no_credit                            NO_CREDIT alone in a cycle
+cp_overflow                             CREDIT_OVERFLOW alone
+cp_sequence                             SEQUENCE alone
+cp_flit_timeout                         FLIT_TIMEOUT alone
+cp_credit_timeout                       CREDIT_TIMEOUT alone
+cp_pair_no_credit_sequence              NO_CREDIT and SEQUENCE, nothing else, in one cycle
+cp_pair_no_credit_credit_timeout        NO_CREDIT and CREDIT_TIMEOUT
+cp_pair_overflow_sequence               CREDIT_OVERFLOW and SEQUENCE
+cp_pair_overflow_flit_timeout           CREDIT_OVERFLOW and FLIT_TIMEOUT
+cp_pair_sequence_credit_timeout         SEQUENCE and CREDIT_TIMEOUT
+cp_pair_both_timeouts                   FLIT_TIMEOUT and CREDIT_TIMEOUT
+cp_triple_no_credit_sequence_timeout    NO_CREDIT, SEQUENCE and CREDIT_TIMEOUT
+cp_overflow_beside_flit                 CREDIT_OVERFLOW in a cycle with a flit
+cp_flit_one_short                       a flit in the cycle that would have been the
+                                        FLIT_TIMEOUT_CYCLES-th idle one
+cp_flit_timeout_after_reset             FLIT_TIMEOUT in cycle FLIT_TIMEOUT_CYCLES - 1
+cp_credit_at_deadline                   the oldest flit's credit in its deadline cycle itself
+cp_credit_timeout_behind                a CREDIT_TIMEOUT of a flit behind the oldest
+cp_counter_saturated                    a counted event with its counter at FFFFh
+cp_flag_clear_race                      a W1C of a flag in its check's cause cycle
+cp_counter_clear_race                   a counter clear in a cycle with a flit, credit or error
+cp_capture_clear_race                   a capture clear in a cause cycle
+cp_capture_replace_race                 a capture clear in a cause cycle with a valid capture
+cp_capture_clear_idle                   a capture clear with no cause
+cp_flag_w1c_falls                       a flag falls after its W1C
+cp_alarm_fall_clear                     ``alarm_o`` falls after a W1C
+cp_alarm_fall_mask                      ``alarm_o`` falls after a MASK write
+cp_apb_misaligned                       a transfer to a misaligned address
+cp_apb_unmapped                         a transfer to an unmapped word
+cp_apb_write_ro                         a write to a read-only word
+cp_apb_back_to_back                     a setup cycle right after an access cycle
+cp_header_checked                       a header checked clean against an earlier one
+cp_flit_every_clock                     flits taken with a credit in three cycles in a row
+cp_reset_mid_frame                      ``rst_ni`` falls mid-frame with flits outstanding
+cp_reset_mid_transfer                   ``rst_ni`` falls in an APB transfer
+cp_sys_overflow                         CREDIT_OVERFLOW on the solver's channel
+cp_sys_credit_timeout                   CREDIT_TIMEOUT on the solver's channel
+cp_sys_sequence                         SEQUENCE on a solver header
+======================================  ===========================================================
