@@ -54,11 +54,14 @@ lint:
 # The regression is built once, with line, expression and user coverage on,
 # so that make coverage reads the data of this same run instead of building
 # and running every bench a second time.
+# The benches are compiled at -O0: the C++ of the large benches takes minutes
+# at -Os and seconds at -O0, while their runs are short either way.
 COVERAGE_VFLAGS := --coverage-line --coverage-expr --coverage-user
+FAST_VFLAGS     := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 SIM             := build/sim
 
 test:
-	REGRESS_SIM=$(SIM) REGRESS_VFLAGS="$(COVERAGE_VFLAGS)" bash tests/regress.sh
+	REGRESS_SIM=$(SIM) REGRESS_VFLAGS="$(COVERAGE_VFLAGS) $(FAST_VFLAGS)" bash tests/regress.sh
 
 # Every block's builds of lint/<top>.elab: each "elab <name> [-G P=V ...]"
 # must pass the checks of lint/elab.tcl, each "refuse <P> <V> [-G ...]" must be

@@ -430,16 +430,17 @@ netlist.
 Cover points
 ============
 
-``make coverage`` rebuilds every build of ``tests/cases/*.list`` in
-``build/coverage/`` with ``--coverage-line --coverage-expr --coverage-user``
-and runs the whole regression, which must pass; ``tests/coverage/check_coverage.py``
-then merges the data of every run. Per RTL file and per block (``rtl/<top>.f``)
+``make test`` builds every build of ``tests/cases/*.list`` once, with
+``--coverage-line --coverage-expr --coverage-user``, and ``make coverage``
+(which runs ``make test`` first unless it ran in the same invocation) reads
+that regression's data: ``tests/coverage/check_coverage.py`` merges the data
+of every run. Per RTL file and per block (``rtl/<top>.f``)
 it counts lines (every block of statements, each decision arm included) and
 branches (every if/else, case and ``?:`` arm and every expression-coverage
 term, the only point a continuous assign gets); each block needs 90 % of both,
 and every name in a "Cover points" table of ``doc/*.rst`` must be hit.
 Benches, assertions and toggle coverage are not counted. Each exclusion in
-``tests/coverage/exclusions.txt`` carries its reason: the unreachable
+``tests/coverage/exclusions_glint_solver.txt`` carries its reason: the unreachable
 ``default`` arm of the carry update, and files in which Verilator places no
 point (the wiring-only top, and the packages). The simulator places no point
 in the package function ``glint_pkg::decode_opcode``; its arms are counted as
@@ -560,9 +561,9 @@ Mutants
 
 ``make mutants`` runs the 30 one-line RTL faults of ``tests/mutants/mutants.tsv``
 (15 control, 15 data), drawn once with ``shuf`` from a fixed random source
-(``tests/mutants/mutants.sh draw`` repeats the draw) among the logic lines of
+(``tests/mutants/mutants.sh draw tests/mutants/mutants.tsv`` repeats the draw) among the logic lines of
 the six units; the top is wiring only and is not drawn from. Each fault is
-planted in its own copy under ``build/mutants/<id>/``, never in ``rtl/``, and
+planted in its own copy under ``build/mutants/mutants/<id>/``, never in ``rtl/``, and
 the test of ``tests/cases/*.list`` named in its row runs there; it must fail by
 a check or a bench watchdog, and the unmutated copy must pass the same tests.
 A build error, a wall-clock time-out, a survivor neither proved equivalent by
