@@ -223,7 +223,7 @@ Cover points
 ============
 
 Each name is the label of a ``cover property``: the ``cp_`` points of the
-shared checker and the unit bench, the ``cp_sys_`` points of the system
+shared checker and the unit bench, the ``cp_ers_`` points of the system
 bench.
 
 =========================  ==================================================================
@@ -262,10 +262,10 @@ cp_read_wrap               the host reads a WRAP event
 cp_read_freeze             the host reads the FREEZE event
 cp_reset_in_burst          ``rst_ni`` falls with a flit or a write in flight
 cp_reset_in_transfer       ``rst_ni`` falls during an APB transfer
-cp_sys_trip_illegal        ``fail_safe_o`` rises with cause illegal opcode
-cp_sys_trip_watchdog       ``fail_safe_o`` rises with cause watchdog
-cp_sys_freeze_recorded     the FREEZE written after the solver's trip
-cp_sys_post_mortem         a post-mortem read out and checked
+cp_ers_trip_illegal        ``fail_safe_o`` rises with cause illegal opcode
+cp_ers_trip_watchdog       ``fail_safe_o`` rises with cause watchdog
+cp_ers_freeze_recorded     the FREEZE written after the solver's trip
+cp_ers_post_mortem         a post-mortem read out and checked
 =========================  ==================================================================
 
 Coverage

@@ -265,7 +265,7 @@ APB read latency, 2 clocks             apb_access (prints it, from the BFM's set
 Cover points
 ============
 
-Each name is a ``cover property`` of that label: those starting ``cp_sys_``
+Each name is a ``cover property`` of that label: those starting ``cp_lms_``
 in the system bench, the others in the harness both benches share.
 
 ======================================  ===========================================================
@@ -306,7 +306,7 @@ cp_header_checked                       a header checked clean against an earlie
 cp_flit_every_clock                     flits taken with a credit in three cycles in a row
 cp_reset_mid_frame                      ``rst_ni`` falls mid-frame with flits outstanding
 cp_reset_mid_transfer                   ``rst_ni`` falls in an APB transfer
-cp_sys_overflow                         CREDIT_OVERFLOW on the solver's channel
-cp_sys_credit_timeout                   CREDIT_TIMEOUT on the solver's channel
-cp_sys_sequence                         SEQUENCE on a solver header
+cp_lms_overflow                         CREDIT_OVERFLOW on the solver's channel
+cp_lms_credit_timeout                   CREDIT_TIMEOUT on the solver's channel
+cp_lms_sequence                         SEQUENCE on a solver header
 ======================================  ===========================================================

@@ -231,7 +231,7 @@ Cover points
 
 Each name is the label of a ``cover property`` in one of the benches; the
 unit bench's runs hit the ``cp_`` points, the system bench's the
-``cp_sys_`` points.
+``cp_scs_`` points.
 
 ===============================  =================================================================
 cover point                      event
@@ -253,15 +253,15 @@ cp_reset_in_read                 ``rst_ni`` falls in ``SEQ_READ``
 cp_reset_in_compare              ``rst_ni`` falls in ``SEQ_COMPARE``
 cp_reset_after_pass              ``rst_ni`` falls in ``SEQ_PASS``
 cp_reset_after_fail              ``rst_ni`` falls in ``SEQ_FAIL``
-cp_sys_first_fetch               the solver's first fetch (address 0) the cycle after the pass
+cp_scs_first_fetch               the solver's first fetch (address 0) the cycle after the pass
                                  shows
-cp_sys_flit_after_pass           an output flit of the solver after the pass
-cp_sys_stall_then_retire         a solver retire right after a stall cycle
-cp_sys_mismatch_held             the solver still in reset with cause MISMATCH at the end of the
+cp_scs_flit_after_pass           an output flit of the solver after the pass
+cp_scs_stall_then_retire         a solver retire right after a stall cycle
+cp_scs_mismatch_held             the solver still in reset with cause MISMATCH at the end of the
                                  watch (WDOG_CYCLES + 1000 cycles)
-cp_sys_kat_fail_held             the same with cause KAT
-cp_sys_reset_in_check            ``rst_ni`` falls before ``done_o``
-cp_sys_reset_in_scan             ``rst_ni`` falls while the solver runs and a flit or credit is
+cp_scs_kat_fail_held             the same with cause KAT
+cp_scs_reset_in_check            ``rst_ni`` falls before ``done_o``
+cp_scs_reset_in_scan             ``rst_ni`` falls while the solver runs and a flit or credit is
                                  on a channel
 ===============================  =================================================================
 

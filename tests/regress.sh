@@ -15,8 +15,9 @@ extra_vflags=${REGRESS_VFLAGS:-}
 logs=$sim/logs
 slots=$(nproc)
 # The benches' cycle watchdogs end a run long before this; the wall clock
-# only catches a simulator that hangs.
-run_timeout=${REGRESS_TIMEOUT:-300}
+# only catches a simulator that hangs; the longest run (a refresh of 16,777,216
+# cycles at -O0) takes about four minutes.
+run_timeout=${REGRESS_TIMEOUT:-900}
 
 declare -A top args
 builds=() runs=()

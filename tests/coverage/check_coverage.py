@@ -156,7 +156,8 @@ def main():
     if len(args) != 1:
         sys.exit("usage: check_coverage.py <regression folder> [--blocks top,...] [--docs doc/x.rst,...]")
     logs = os.path.join(args[0], "logs")
-    runs = sorted(glob.glob(os.path.join(logs, "[0-9][0-9][0-9]_*.log")))
+    # The runner numbers its runs from 001 on; past 999 the number has more digits.
+    runs = sorted(p for p in glob.glob(os.path.join(logs, "*.log")) if re.match(r"\d{3,}_", os.path.basename(p)))
     if not runs:
         fail(f"{logs}: no run log")
     points, user = {}, {}

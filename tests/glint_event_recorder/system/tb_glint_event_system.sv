@@ -219,16 +219,16 @@ module tb_glint_event_system
   end
   /* verilator lint_on BLKSEQ */
 
-  cp_sys_trip_illegal :
+  cp_ers_trip_illegal :
   cover property (@(posedge clk) disable iff (!rst_n)
       !fail_safe ##1 (fail_safe && u_solver.trip_cause == TRIP_ILLEGAL_OPCODE));
-  cp_sys_trip_watchdog :
+  cp_ers_trip_watchdog :
   cover property (@(posedge clk) disable iff (!rst_n)
       !fail_safe ##1 (fail_safe && u_solver.trip_cause == TRIP_WATCHDOG));
-  cp_sys_freeze_recorded :
+  cp_ers_freeze_recorded :
   cover property (@(posedge clk) disable iff (!rst_n)
       fail_safe && u_recorder.ram_we && u_recorder.ram_wdata[63:60] == 4'd4);
-  cp_sys_post_mortem :
+  cp_ers_post_mortem :
   cover property (@(posedge clk) $changed(post_mortems));
 
   function automatic bit [7:0] next_feed_byte();

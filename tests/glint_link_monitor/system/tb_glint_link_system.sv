@@ -219,13 +219,13 @@ module tb_glint_link_system
   // Cover points of the system tests
   // ---------------------------------------------------------------------------
 
-  cp_sys_overflow :
+  cp_lms_overflow :
   cover property (@(posedge clk) disable iff (!rst_n)
       u_harness.obs_strobes[LM_OVERFLOW] && !fail_safe);
-  cp_sys_credit_timeout :
+  cp_lms_credit_timeout :
   cover property (@(posedge clk) disable iff (!rst_n)
       u_harness.obs_strobes[LM_CREDIT_TIMEOUT] && !fail_safe);
-  cp_sys_sequence :
+  cp_lms_sequence :
   cover property (@(posedge clk) disable iff (!rst_n)
       u_harness.obs_strobes[LM_SEQUENCE] && out_valid);
 

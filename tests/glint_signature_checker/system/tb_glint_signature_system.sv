@@ -363,29 +363,29 @@ module tb_glint_signature_system
   int unsigned resets_in_check;
   int unsigned resets_in_scan;
 
-  cp_sys_first_fetch :
+  cp_scs_first_fetch :
   cover property (@(posedge clk) disable iff (!rst_n)
       pass && store_psen_n ##1 pass && !store_psen_n && store_address == 15'd0);
 
-  cp_sys_flit_after_pass :
+  cp_scs_flit_after_pass :
   cover property (@(posedge clk) disable iff (!rst_n) pass && out_valid);
 
-  cp_sys_stall_then_retire :
+  cp_scs_stall_then_retire :
   cover property (@(posedge clk) disable iff (!rst_n || !solver_rst_n)
       u_solver.stall && !u_solver.retire ##1 u_solver.retire);
 
-  cp_sys_mismatch_held :
+  cp_scs_mismatch_held :
   cover property (@(posedge clk) disable iff (!rst_n)
       fail_safe && cause == CAUSE_MISMATCH && !solver_rst_n && cycle_now == FAIL_WATCH_CYCLES);
 
-  cp_sys_kat_fail_held :
+  cp_scs_kat_fail_held :
   cover property (@(posedge clk) disable iff (!rst_n)
       fail_safe && cause == CAUSE_KAT && !solver_rst_n && cycle_now == FAIL_WATCH_CYCLES);
 
-  cp_sys_reset_in_check :
+  cp_scs_reset_in_check :
   cover property (@(posedge clk) $changed(resets_in_check));
 
-  cp_sys_reset_in_scan :
+  cp_scs_reset_in_scan :
   cover property (@(posedge clk) $changed(resets_in_scan));
 
   // ---------------------------------------------------------------------------
