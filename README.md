@@ -83,7 +83,7 @@ Each target runs its jobs side by side on every core (`nproc`):
   user coverage counted), runs every test on its seed and ends with `N
   passed, N failed`; a run passes only on exit status 0, a `TEST PASSED`
   line and no error line. Every bench has a cycle watchdog; the runner also
-  kills a run after `REGRESS_TIMEOUT` seconds of wall clock (300 by default),
+  kills a run after `REGRESS_TIMEOUT` seconds of wall clock (900 by default),
   which counts as a failure. `tests/regress.sh BUILD...` runs only the named
   builds. Logs and coverage data are in `build/sim/logs/`.
 - `elab`: Yosys reads each block with read_slang at every build of its list
@@ -108,7 +108,7 @@ Each target runs its jobs side by side on every core (`nproc`):
 Outside CI:
 
     make pnr  BLOCK=<top>   # stock OpenROAD flow, sky130hd, flow/<top>/config.mk, in build/pnr/<top>/
-    make gate BLOCK=<top>   # gate-level test of the block's netlist, Icarus, from X
+    make gate BLOCK=<top>   # gate-level test of the block's netlist, Icarus, from X (the released blocks)
 
 `make pnr` ends with `flow/pnr_check.py`, which fails unless every net is
 routed, the router reports no DRC violation and the worst setup and hold
@@ -125,11 +125,18 @@ All six blocks are built and wired; nothing is tied off. `glint_solver`,
 below); `glint_signature_checker`, `glint_link_monitor` and
 `glint_event_recorder` are built with their specifications and both benches
 but not released (no proofs, mutants or gate-level test yet). What was run
-on this commit, by `.ci/run` from a fresh clone with an empty environment
-on 8 cores, in @CITIME@ with its installs and all six targets:
+on this tree, from a fresh clone with an empty environment on 8 cores:
+`.ci/run` ran lint, test and elab and stopped at coverage, in 32 min 33 s
+with its installs; the coverage check had failed on a bug of its own (it
+skipped runs numbered past 999) and on cover-point names shared by two
+benches. Both were fixed; the fixed check then passed on that run's data,
+with the three system benches whose cover points were renamed run again.
+`make formal` and `make mutants` then ran on the same clone (99 s and 19 min 57 s). A
+whole `.ci/run` of this commit was not run; its expected time, the sum of
+the above, is about 55 minutes.
 
 - `make lint`: clean, with the waivers of `lint/*.vlt`.
-- `make test`: @TESTCOUNT@, no `known` line: unit benches of
+- `make test`: 1,641 passed, 0 failed, no `known` line: unit benches of
   the solver's five units, the testbench library's self-test, the solver's
   top-level tests, the formal checkers' SVA on the solver's top-level bench
   and the lockstep and vital unit benches, the gate-level benches on the RTL,
@@ -137,9 +144,31 @@ on 8 cores, in @CITIME@ with its installs and all six targets:
 - `make elab`: no latch, loop, undriven or multiply driven net in any block
   at any build of its `lint/<top>.elab`; every out-of-range value listed is
   refused.
-- `make coverage`: @COVERAGE@
-- `make formal`: @FORMAL@
-- `make mutants`: @MUTANTS@
+- `make coverage`: every block at 100 % of its lines and branches (solver
+  105/105 lines, 174/174 branches; lockstep 81/81, 278/278; vital driver
+  58/58, 168/168; signature checker 58/58, 118/118; link monitor 114/114,
+  262/262), but the event recorder's branches, 240/241 (its lines 116/116):
+  the RAM wrapper's idle-read arm is never taken, since the recorder reads
+  every cycle, and is not excluded; three exclusions with their reasons and
+  the files with no point declared; all 231 cover points of the test plans
+  hit.
+- `make formal`: all 43 tasks PASS in 99 s on 8 cores (37 unbounded proofs
+  and 6 cover tasks): the solver's 15, the lockstep comparator's 15 and the
+  vital driver's 13 (their properties in the release sections below).
+  Proved on the whole solver with free code, channel and reset inputs: no
+  output flit without a credit and credits in hand at most OUT_CREDITS;
+  input credit conservation and no honored flit dropped, changed or
+  reordered; the fail-safe state (no flit, credit, fetch or retire; sticky
+  fail-safe and cause; trip priority); the stall freeze and no pop on an
+  empty buffer (all four at the default and at IN_CREDITS 3, OUT_CREDITS 2);
+  the illegal-opcode trip and the branch target (default parameters only);
+  the watchdog trip cycle at WDOG_CYCLES 16, 4,096 and 16,777,216. Not
+  proved: the RTL's own assertions (simulated only), and the three
+  unreleased blocks.
+- `make mutants`: the 90 deliberate test bugs of the three released blocks'
+  tables: 85 killed, 5 proved equivalent by eqy (the lockstep comparator's),
+  none survived or waived (solver 30 killed, lockstep 25 killed and 5
+  equivalent, vital driver 30 killed).
 
 Outside CI, `make pnr BLOCK=...` on this RTL and these constraints, read by
 `flow/pnr_check.py`:
@@ -149,7 +178,7 @@ Outside CI, `make pnr BLOCK=...` on this RTL and these constraints, read by
 | glint_solver | +3.656 / +0.971 ns | +6.716 / +0.306 ns | 0 | 0 of 1,037 | 946 / 1,436 | 11,964 um2, 38 % | PASS |
 | glint_lockstep (DELAY_CYCLES 2) | +2.226 / +0.698 ns | +6.403 / +0.212 ns | 0 | 0 of 753 | 535 / 1,012 | 8,622 um2, 34 % | PASS |
 | glint_vital_driver (defaults) | +13.273 / +0.707 ns | +14.965 / +0.215 ns | 0 | 0 of 642 | 564 / 904 | 7,397 um2, 34 % | PASS |
-| glint_signature_checker (defaults) | @SIGROW@ |
+| glint_signature_checker (defaults) | +0.209 / +0.924 ns | +0.715 / +0.294 ns | 0 | 0 of 608 | 440 / 702 | 6,524 um2, 55 % | PASS |
 | glint_link_monitor (defaults) | +10.239 / +0.936 ns | +14.273 / +0.298 ns | 0 | 0 of 1,894 | 1,760 / 2,569 | 21,163 um2, 40 % | PASS |
 | glint_event_recorder (defaults, two SRAM macros) | not finished: detailed routing still had 1,477 violations in its second pass when the run ended; after clock-tree synthesis (estimated parasitics) setup +5.85 / +8.74 ns, hold +0.84 / +0.28 ns (slow / fast) | | | | about 2,600 cells after synthesis, plus two macros | die 1,000 x 720 um | no result |
 
@@ -398,8 +427,9 @@ glint_link_monitor (not released; no proofs, mutants or gate-level test yet):
   the 64-flit-frame build.
 - The APB adapter checks that PWDATA is held from setup to access on writes
   only.
-- Two unit tests (saturation) run for minutes of wall clock on a loaded
-  machine, close to the runner's 300 s limit.
+- The longest runs are minutes of wall clock at -O0: the link monitor's
+  saturation tests and the vital driver's refresh expiry on its widest build
+  (about four minutes); the runner's wall-clock limit is 900 s.
 
 glint_event_recorder (not released; no proofs, mutants or gate-level test
 yet):
@@ -427,6 +457,11 @@ yet):
 
 All blocks:
 
+- CI time: about 55 minutes for the six targets on 8 cores (What works), above
+  the half-hour aim; the bench builds are most of it (64 regression builds
+  and 90 mutant builds). Not done yet: fewer parameter builds per bench, and
+  the formal checkers' SVA bound into the regular bench builds instead of
+  builds of their own.
 - The companions' benches repeat code: the system benches set up the solver,
   its code store and BFMs each in their own way, and the route-scan program
   is written in several benches; the link monitor's and event recorder's
