@@ -1,6 +1,8 @@
 # glint_lockstep timing constraints: one 50 MHz clock on sky130hd, every port
-# constrained against it with the budgets of the specification's Timing
-# section, which are the solver's; both solver port groups alike.
+# constrained against it, latest and earliest, with the budgets of the
+# specification's Timing section: the solver's, with the 5 % between a
+# flop's output (15 %) and a partner's input (20 %) given to the
+# feed-throughs and the credit gate; both solver port groups alike.
 set clk_period 20.0
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
 
@@ -9,39 +11,46 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # at 60 % of the cycle, as at the solver's code_i. The 8 ns left cover the
 # lane's injection and compare XORs and fetch qualifier, the lane OR, the lane
 # select and self-test check and the trip OR into the fail-safe, cause,
-# failing-bit, release and sequencer flops.
-set_input_delay [expr {0.6 * $clk_period}] -clock clk_i \
+# failing-bit, release and sequencer flops. A store's byte starts to change
+# as soon as its address does, just after the edge: earliest arrival 0.
+set_input_delay -max [expr {0.6 * $clk_period}] -clock clk_i \
   [get_ports {primary_code_i[*] shadow_code_i[*]}]
 
 # The code-bus taps and the solvers' channel outputs and fail-safe come from
 # the solvers' own output flops on clk_i; 20 % covers their clock-to-output
-# and the wire. primary_in_credit_i also feeds in_credit_o through one gate.
-set_input_delay [expr {0.2 * $clk_period}] -clock clk_i \
+# and the wire.
+set_input_delay -max [expr {0.2 * $clk_period}] -clock clk_i \
   [get_ports {primary_address_i[*] primary_psen_n_i shadow_address_i[*] shadow_psen_n_i}]
-set_input_delay [expr {0.2 * $clk_period}] -clock clk_i \
-  [get_ports {primary_in_credit_i primary_out_valid_i primary_out_data_i[*] primary_fail_safe_i}]
-set_input_delay [expr {0.2 * $clk_period}] -clock clk_i \
+set_input_delay -max [expr {0.2 * $clk_period}] -clock clk_i \
+  [get_ports {primary_out_valid_i primary_out_data_i[*] primary_fail_safe_i}]
+set_input_delay -max [expr {0.2 * $clk_period}] -clock clk_i \
   [get_ports {shadow_in_credit_i shadow_out_valid_i shadow_out_data_i[*] shadow_fail_safe_i}]
+set_input_delay -max [expr {0.2 * $clk_period}] -clock clk_i [get_ports selftest_req_i]
 
-# The system's inputs are launched by the partners' flops on clk_i, with the
-# same 20 %. in_valid_i, in_data_i and out_credit_i also pass to the primary
-# as wires: with the output budget below, such a feed-through gets the 12 ns
-# between the two budgets, which a wire or a buffer meets with margin.
-set_input_delay [expr {0.2 * $clk_period}] -clock clk_i \
-  [get_ports {in_valid_i in_data_i[*] out_credit_i selftest_req_i}]
+# The chained inputs: the primary's credit passes through one gate to
+# in_credit_o, and the system's in_valid_i, in_data_i, out_credit_i and the
+# rst_ni release pass as wires to the primary (and at DELAY_CYCLES 0 to the
+# shadow), which expects them at 20 %. They arrive at 15 %, the output time of
+# the partner's flop (the solver's and every block's of the project), so the
+# gate or wire gets the 5 % between, 1 ns.
+set_input_delay -max [expr {0.15 * $clk_period}] -clock clk_i \
+  [get_ports {primary_in_credit_i in_valid_i in_data_i[*] out_credit_i rst_ni}]
 
-# rst_ni asserts asynchronously, but the integrator's synchronizer releases it
-# on clk_i, so its deassertion is timed (recovery and removal at every flop)
-# as an input launched by that synchronizer's flop, with the same 20 %. The
-# same budget times the wire to primary_rst_no and the asynchronous clear of
-# the shadow's release chain through to shadow_rst_no.
-set_input_delay [expr {0.2 * $clk_period}] -clock clk_i [get_ports rst_ni]
+# Any input may change just after the edge: a partner's flop, or a store
+# whose byte follows its address. rst_ni asserts asynchronously, but the
+# integrator's synchronizer releases it on clk_i, so its release is timed
+# (recovery and removal at every flop) like any other input.
+set_input_delay -min 0.0 -clock clk_i [all_inputs -no_clocks]
 
-# 20 % covers the wire to the partner and its setup. Most outputs come from
-# flops; the feed-throughs, the in_credit_o gate and the asynchronous clear
-# of shadow_rst_no are timed from their input ports by the budgets above, so
-# no port-to-port path is left unconstrained and no exception is needed.
-set_output_delay [expr {0.2 * $clk_period}] -clock clk_i [all_outputs]
+# The feed-throughs and the credit gate meet the 20 % that the solvers' and
+# the sender's inputs assume. Every other output comes from a flop and is
+# valid at 15 %, like the solver's. The partners time their own hold with an
+# earliest arrival of 0, so an output must only not change before the edge.
+set_output_delay -max [expr {0.85 * $clk_period}] -clock clk_i [all_outputs]
+set_output_delay -max [expr {0.8 * $clk_period}] -clock clk_i \
+  [get_ports {in_credit_o primary_rst_no primary_in_valid_o primary_in_data_o[*] primary_out_credit_o
+              shadow_rst_no shadow_in_valid_o shadow_in_data_o[*] shadow_out_credit_o}]
+set_output_delay -min 0.0 -clock clk_i [all_outputs]
 
 # The block does not know what drives its inputs; a small standard buffer
 # stands for the solvers' and the partners' output stages and the program

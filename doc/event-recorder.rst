@@ -524,11 +524,14 @@ In the modules, on the handshakes and invariants:
 Timing
 ======
 
-One clock at 50 MHz on sky130hd, slow and fast corners. Channel, freeze and
-APB inputs arrive up to 20 % of the period after the edge; outputs are taken
-20 % of the period before the next one (the solver's budget, *glint-solver:
-interlock logic solver*, section "Timing"). Paths from the inputs: the
-shadow compare and the queue's accept logic (60 % of the period); the APB
+One clock at 50 MHz on sky130hd, slow and fast corners, every port
+constrained, latest and earliest, with the solver's budgets (*glint-solver:
+interlock logic solver*, section "Timing"). Channel, freeze and APB inputs
+arrive up to 20 % of the period (4 ns) after the edge. Every output
+(``prdata_o``, ``pready_o``, ``pslverr_o``, ``irq_o``) is a flop, valid 15 %
+of the period (3 ns) after the edge, which meets the 20 % that the APB
+master's or the interrupt receiver's input assumes. Paths from the inputs:
+the shadow compare and the queue's accept logic (60 % of the period); the APB
 decode to the pop, R's next value and the RAM's read address (60 %, less
 the macro's setup). The RAM's write port is driven from flops (the queue
 head, W). The macro's read data comes half a period after the rising edge
@@ -537,6 +540,12 @@ register read mux behind it take the rest of the period into the APB read
 flop and the snapshot. ``rst_ni`` is released by the integrator's reset
 synchronizer on ``clk_i``: its release is timed as an input launched by
 that synchronizer's flop, with the same 20 %.
+
+Every input's earliest arrival is 0: a partner's flop may change just after
+the edge, and SDC would otherwise take the latest arrival as the earliest
+too and credit the hold and removal checks with time the inputs do not
+have. The partners time their own hold with an earliest arrival of 0, so an
+output must only not change before the edge.
 
 Targets
 =======

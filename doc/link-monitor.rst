@@ -421,16 +421,25 @@ In the modules, on the handshakes and invariants:
 Timing
 ======
 
-One clock at 50 MHz on sky130hd, slow and fast corners. Channel and APB
-inputs arrive up to 20 % of the period after the edge, outputs are taken
-20 % of the period before the next one (the solver's budget, *glint-solver:
-interlock logic solver*, section "Timing"), so the paths from the inputs
-have 60 % of the period: the H update, the queue's compare (one W-bit
-subtract and compare), the sequence compare, and the register read mux of
-18 words, each one stage with no add chained after another. ``rst_ni`` is
-released by the integrator's reset synchronizer on ``clk_i``: its release
-is timed (recovery and removal at every flop) as an input launched by that
-synchronizer's flop, with the same 20 %.
+One clock at 50 MHz on sky130hd, slow and fast corners, every port
+constrained, latest and earliest, with the solver's budgets (*glint-solver:
+interlock logic solver*, section "Timing"). Channel and APB inputs arrive
+up to 20 % of the period (4 ns) after the edge, and the paths from them have
+60 % of the period: the H update, the queue's compare (one W-bit subtract
+and compare), the sequence compare, and the register read mux of 18 words,
+each one stage with no add chained after another. ``rst_ni`` is released by
+the integrator's reset synchronizer on ``clk_i``: its release is timed
+(recovery and removal at every flop) as an input launched by that
+synchronizer's flop, with the same 20 %. Every output (``prdata_o``,
+``pready_o``, ``pslverr_o``, ``alarm_o``) is a flop, valid 15 % of the
+period (3 ns) after the edge, which meets the 20 % that the APB master's
+or the alarm receiver's input assumes.
+
+Every input's earliest arrival is 0: a partner's flop may change just after
+the edge, and SDC would otherwise take the latest arrival as the earliest
+too and credit the hold and removal checks with time the inputs do not
+have. The partners time their own hold with an earliest arrival of 0, so an
+output must only not change before the edge.
 
 Targets
 =======

@@ -135,9 +135,12 @@ Ports and parameters
 ====================
 
 An input's timing is its latest arrival after the rising edge of ``clk_i``;
-"flop" marks an output that changes only just after a rising edge, "wire" one
-that is an input passed through with no logic, and "gate" the one output that
-is an AND of two flops, ``in_credit_o`` (see Timing). Types come from
+its earliest is 0 for every input. An output's timing is the time by which
+it is valid: "flop" marks an output that changes only just after a rising
+edge, "wire" one that is an input passed through with no logic, and "gate"
+the one output that is an AND of two flops, ``in_credit_o``. The inputs that
+pass through arrive at 3 ns, and the wires and the gate are due at 4 ns, the
+solvers' and the sender's input time (see Timing). Types come from
 ``glint_lockstep_pkg``.
 
 System side: the solver's channel interface and ``fail_safe_o``, plus
@@ -148,27 +151,27 @@ port                dir  width       reset   timing           meaning
 ==================  ===  ==========  ======  ===============  ===============================
 clk_i               in   1                   20 ns period     the only clock, also the
                                                               solvers'
-rst_ni              in   1                   release at 4 ns  asynchronous reset, active low;
+rst_ni              in   1                   release at 3 ns  asynchronous reset, active low;
                                                               resets the comparator and, as
                                                               ``primary_rst_no``, the primary
-in_valid_i          in   1                   valid at 4 ns    input flit for the pair
-in_data_i           in   8                   valid at 4 ns    input flit data
-in_credit_o         out  1           0       gate             ``primary_in_credit_i`` and not
+in_valid_i          in   1                   valid at 3 ns    input flit for the pair
+in_data_i           in   8                   valid at 3 ns    input flit data
+in_credit_o         out  1           0       gate, 4 ns       ``primary_in_credit_i`` and not
                                                               ``fail_safe_o``
-out_valid_o         out  1           0       flop             a released flit is on
+out_valid_o         out  1           0       flop, 3 ns       a released flit is on
                                                               ``out_data_o``
-out_data_o          out  8           00h     flop             released flit; holds between
+out_data_o          out  8           00h     flop, 3 ns       released flit; holds between
                                                               flits
-out_credit_i        in   1                   valid at 4 ns    one pulse per credit returned
-fail_safe_o         out  1           0       flop             sticky; cleared only by reset
-cause_o             out  ls_cause_e  NONE    flop             first trip cause, held until
+out_credit_i        in   1                   valid at 3 ns    one pulse per credit returned
+fail_safe_o         out  1           0       flop, 3 ns       sticky; cleared only by reset
+cause_o             out  ls_cause_e  NONE    flop, 3 ns       first trip cause, held until
                                                               reset (see Cause register)
 selftest_req_i      in   1                   valid at 4 ns    self-test request, sampled
                                                               every clock
-selftest_done_o     out  1           0       flop             high while no self-test runs
-selftest_pass_o     out  1           0       flop             the last self-test passed and
+selftest_done_o     out  1           0       flop, 3 ns       high while no self-test runs
+selftest_pass_o     out  1           0       flop, 3 ns       the last self-test passed and
                                                               nothing has tripped since
-selftest_bit_o      out  ls_bit_t    3Fh     flop             bundle bit of the self-test
+selftest_bit_o      out  ls_bit_t    3Fh     flop, 3 ns       bundle bit of the self-test
                                                               step that failed, held until
                                                               reset; 3Fh if none (see
                                                               Self-test)
@@ -181,11 +184,11 @@ solver and its store.
 =====================  ===  =====  ==============  ==============  ===================================
 port                   dir  width  reset           timing          meaning
 =====================  ===  =====  ==============  ==============  ===================================
-primary_rst_no         out  1      0               wire            \(1) ``rst_ni``: the primary's reset
-primary_in_valid_o     out  1      = in_valid_i    wire            \(1) ``in_valid_i``, undelayed
-primary_in_data_o      out  8      = in_data_i     wire            \(1) ``in_data_i``, undelayed
-primary_out_credit_o   out  1      = out_credit_i  wire            \(1) ``out_credit_i``, undelayed
-primary_in_credit_i    in   1                      valid at 4 ns   \(2) primary's ``in_credit_o``
+primary_rst_no         out  1      0               wire, 4 ns      \(1) ``rst_ni``: the primary's reset
+primary_in_valid_o     out  1      = in_valid_i    wire, 4 ns      \(1) ``in_valid_i``, undelayed
+primary_in_data_o      out  8      = in_data_i     wire, 4 ns      \(1) ``in_data_i``, undelayed
+primary_out_credit_o   out  1      = out_credit_i  wire, 4 ns      \(1) ``out_credit_i``, undelayed
+primary_in_credit_i    in   1                      valid at 3 ns   \(2) primary's ``in_credit_o``
 primary_out_valid_i    in   1                      valid at 4 ns   \(2) primary's ``out_valid_o``
 primary_out_data_i     in   8                      valid at 4 ns   \(2) primary's ``out_data_o``
 primary_fail_safe_i    in   1                      valid at 4 ns   \(2) primary's ``fail_safe_o``
@@ -197,22 +200,22 @@ primary_code_i         in   8                      valid at 12 ns  \(3) the byte
 
 Shadow port group: the same, with ``shadow_`` for ``primary_``, except (4):
 
-=====================  ===  =====  =====  ====================  =======================================
-port                   dir  width  reset  timing                meaning
-=====================  ===  =====  =====  ====================  =======================================
-shadow_rst_no          out  1      0      flop; wire at D = 0   \(4) the shadow's reset: falls with
-                                                                ``rst_ni``, rises D clocks after it
-shadow_in_valid_o      out  1      0      flop; wire at D = 0   \(4) ``in_valid_i`` of D cycles before
-shadow_in_data_o       out  8      00h    flop; wire at D = 0   \(4) ``in_data_i`` of D cycles before
-shadow_out_credit_o    out  1      0      flop; wire at D = 0   \(4) ``out_credit_i`` of D cycles before
-shadow_in_credit_i     in   1             valid at 4 ns         \(5) shadow's ``in_credit_o``
-shadow_out_valid_i     in   1             valid at 4 ns         \(5) shadow's ``out_valid_o``
-shadow_out_data_i      in   8             valid at 4 ns         \(5) shadow's ``out_data_o``
-shadow_fail_safe_i     in   1             valid at 4 ns         \(5) shadow's ``fail_safe_o``
-shadow_address_i       in   15            valid at 4 ns         \(6) shadow's ``address_o``
-shadow_psen_n_i        in   1             valid at 4 ns         \(6) shadow's ``psen_n_o``
-shadow_code_i          in   8             valid at 12 ns        \(6) the byte the shadow's store drives
-=====================  ===  =====  =====  ====================  =======================================
+=====================  ===  =====  =====  ==========================  =======================================
+port                   dir  width  reset  timing                      meaning
+=====================  ===  =====  =====  ==========================  =======================================
+shadow_rst_no          out  1      0      flop (wire at D = 0), 4 ns  \(4) the shadow's reset: falls with
+                                                                      ``rst_ni``, rises D clocks after it
+shadow_in_valid_o      out  1      0      flop (wire at D = 0), 4 ns  \(4) ``in_valid_i`` of D cycles before
+shadow_in_data_o       out  8      00h    flop (wire at D = 0), 4 ns  \(4) ``in_data_i`` of D cycles before
+shadow_out_credit_o    out  1      0      flop (wire at D = 0), 4 ns  \(4) ``out_credit_i`` of D cycles before
+shadow_in_credit_i     in   1             valid at 4 ns               \(5) shadow's ``in_credit_o``
+shadow_out_valid_i     in   1             valid at 4 ns               \(5) shadow's ``out_valid_o``
+shadow_out_data_i      in   8             valid at 4 ns               \(5) shadow's ``out_data_o``
+shadow_fail_safe_i     in   1             valid at 4 ns               \(5) shadow's ``fail_safe_o``
+shadow_address_i       in   15            valid at 4 ns               \(6) shadow's ``address_o``
+shadow_psen_n_i        in   1             valid at 4 ns               \(6) shadow's ``psen_n_o``
+shadow_code_i          in   8             valid at 12 ns              \(6) the byte the shadow's store drives
+=====================  ===  =====  =====  ==========================  =======================================
 
 The shadow's channel outputs go nowhere but the comparator: the system only
 ever sees the primary's flits and credits, after comparison.
@@ -587,6 +590,13 @@ primary code byte, one not fetching   never         no trip             none
 primary in_credit                     c + D         c + D + 1           MM_IC
 primary out valid or data             c + D         c + D + 1           MM_OC
 ====================================  ============  ==================  ======
+
+The row "primary in_credit" assumes that no flit is sent on the flipped
+credit: a credit flipped from 0 to 1 reaches the sender undelayed through
+``in_credit_o``, a flit sent on it overflows the primary, and the primary's
+fail-safe is seen in the cycle after that flit; with the flit in c + 1, the
+earliest, PRI_FS and MM_IC meet in c + 2 at D = 2, where PRI_FS wins by
+priority, and at D >= 3 PRI_FS comes first.
 
 "Fetching" is ``psen_n`` low in the compare cycle: for a primary bit, its
 own ``psen_n`` in c (which reaches the comparison with it) and the shadow's
@@ -1415,34 +1425,71 @@ Timing
 ======
 
 50 MHz (20 ns) on sky130hd at the slow (ss, 100 C, 1.60 V) and the fast (ff,
--40 C, 1.95 V) corners, every port constrained, with the solver's budgets
-(its specification, section "Timing"). ``constraints/glint_lockstep.sdc``
+-40 C, 1.95 V) corners, every port constrained, latest and earliest, with the
+solver's budgets (its specification, section "Timing"): a flop's output is
+valid at 15 %, a partner's input assumes 20 %, and the 5 % between goes to
+the feed-throughs and the credit gate. ``constraints/glint_lockstep.sdc``
 follows this table.
 
-===============  ==================================  ========================  ====================================
-inputs           ports                               budget                    reason
-===============  ==================================  ========================  ====================================
-code bytes       ``primary_code_i``,                 input delay 60 % (12 ns)  taps of the store's output, the
-                 ``shadow_code_i``                                             solver's ``code_i``: the store's
-                                                                               access time follows the address
-                                                                               flop
-code-bus taps    ``*_address_i``, ``*_psen_n_i``     input delay 20 % (4 ns)   taps of the solver's code-bus
-                                                                               flops
-solver outputs   ``*_in_credit_i``,                  input delay 20 % (4 ns)   the solver's output flops and the
-                 ``*_out_valid_i``,                                            wire
-                 ``*_out_data_i``,
-                 ``*_fail_safe_i``
-system inputs    ``in_valid_i``, ``in_data_i``,      input delay 20 % (4 ns)   the partners' flops and the wire
-                 ``out_credit_i``,
-                 ``selftest_req_i``
-reset            ``rst_ni`` (release)                input delay 20 % (4 ns)   launched by the integrator's
-                                                                               synchronizer flop; recovery and
-                                                                               removal are timed
-outputs          every output                        output delay 20 % (4 ns)  the wire to the partner and its
-                                                                               setup
-===============  ==================================  ========================  ====================================
+=================  ====================================  ============  ========  ===================================
+group              ports                                 latest        earliest  reason
+=================  ====================================  ============  ========  ===================================
+code bytes         ``primary_code_i``,                   60 % (12 ns)  0         taps of the store's output, the
+                   ``shadow_code_i``                                             solver's ``code_i``: the store's
+                                                                                 access time follows the address
+                                                                                 flop, and its byte follows the
+                                                                                 address at once
+code-bus taps      ``*_address_i``, ``*_psen_n_i``       20 % (4 ns)   0         taps of the solver's code-bus
+                                                                                 flops
+solver outputs     ``primary_out_valid_i``,              20 % (4 ns)   0         the solver's output flops and the
+                   ``primary_out_data_i``,                                       wire; none passes to an output
+                   ``primary_fail_safe_i``,
+                   ``shadow_in_credit_i``,
+                   ``shadow_out_valid_i``,
+                   ``shadow_out_data_i``,
+                   ``shadow_fail_safe_i``
+self-test request  ``selftest_req_i``                    20 % (4 ns)   0         the partner's flop and the wire
+chained inputs     ``primary_in_credit_i``,              15 % (3 ns)   0         a partner's flop, at its output
+                   ``in_valid_i``, ``in_data_i``,                                time: each passes on to a solver
+                   ``out_credit_i``, ``rst_ni``                                  or the sender, which expects it
+                   (release)                                                     at 20 %; ``rst_ni`` comes from
+                                                                                 the integrator's synchronizer
+                                                                                 flop, and recovery and removal
+                                                                                 are timed
+feed-throughs and  ``in_credit_o``, ``primary_rst_no``,  20 % (4 ns)   0         the solvers' and the sender's
+credit gate        ``primary_in_valid_o``,                                       input time
+                   ``primary_in_data_o``,
+                   ``primary_out_credit_o``,
+                   ``shadow_rst_no``,
+                   ``shadow_in_valid_o``,
+                   ``shadow_in_data_o``,
+                   ``shadow_out_credit_o``
+other outputs      ``out_valid_o``, ``out_data_o``,      15 % (3 ns)   0         flops, like the solver's
+                   ``fail_safe_o``, ``cause_o``,
+                   ``selftest_done_o``,
+                   ``selftest_pass_o``,
+                   ``selftest_bit_o``
+=================  ====================================  ============  ========  ===================================
 
-``*`` is ``primary`` or ``shadow``: both port groups get the same budgets.
+``*`` is ``primary`` or ``shadow``. Both port groups get the same budgets
+but for the input credit: the primary's passes on to ``in_credit_o``, the
+shadow's is only compared. At D >= 1 the shadow's copies are flops, due at
+the shadow's input time like the wires they are at D = 0.
+
+Latest and earliest are as in the solver's specification: for an input its
+arrival after the edge, for an output the time by which it is valid and the
+time before which it must not change. Every input's earliest arrival is 0:
+a partner's flop may change just after the edge, and a store's byte follows
+its address at once. The solvers, the sender and the other partners time
+their own hold with an earliest arrival of 0, so an output must only not
+change before the edge.
+
+The chain through the comparator must fit the cycle with the budgets of the
+blocks on either side. A partner's flop is valid at its pin at 15 % and the
+solver or the sender behind the comparator expects its input at 20 %, so a
+feed-through or the credit gate gets the 1 ns between: the comparator's
+port buffers and the wire or the AND. The wires from the partner and on to
+the solver lie outside both budgets; the integrator keeps them short.
 
 Paths, longest first:
 
@@ -1461,13 +1508,15 @@ Paths, longest first:
   the cycle, beside the ``primary_delayed`` flops, and are off the input
   paths. The sequencer's "both fetch" decode takes the ``psen_n`` inputs
   (4 ns) and joins at the self-test check.
-- From the other taps and the channel inputs, 16 ns: the same logic.
-- Port to port: the feed-throughs (``in_valid_i``, ``in_data_i`` and
-  ``out_credit_i`` to the primary, ``rst_ni`` to ``primary_rst_no``, and at
-  D = 0 to the shadow) and the credit gate (``primary_in_credit_i`` to
-  ``in_credit_o``) get 12 ns between the two 20 % budgets for a wire or one
-  gate. The asynchronous clear of the release chain (``rst_ni`` to
-  ``shadow_rst_no``) is timed the same way.
+- From the other taps into flops, 16 ns, and from the chained inputs, 17 ns:
+  the same logic, or the first stage of a delay line.
+- Port to port, 1 ns: the credit gate (``primary_in_credit_i`` to
+  ``in_credit_o``, one AND with the fail-safe flop) and the feed-throughs
+  (``in_valid_i``, ``in_data_i`` and ``out_credit_i`` to the primary,
+  ``rst_ni`` to ``primary_rst_no``, and at D = 0 to the shadow), from 15 %
+  in to 20 % out. The asynchronous clear of the shadow's release chain
+  (``rst_ni`` to ``shadow_rst_no`` through the chain's last flop at
+  D >= 1) is timed the same way.
 
 No false path or multicycle path is needed. A long path found by synthesis
 is fixed in the RTL, never by relaxing the clock. ``make pnr BLOCK=glint_lockstep``

@@ -147,8 +147,9 @@ Ports and parameters
 ====================
 
 Timing is as in the solver's specification, section "Ports and parameters":
-an input's figure is its latest arrival after the rising edge of ``clk_i``;
-an output marked "flop" changes just after a rising edge. Every output comes
+an input's figure is its latest arrival after the rising edge of ``clk_i``,
+and its earliest is 0 for every input; an output marked "flop" changes just
+after a rising edge and is valid 3 ns (15 %) after it. Every output comes
 from a flop except the two code-bus paths the checker sits in: the store's
 address and ``psen_n`` (a 2:1 mux whose select is a flop) and the code byte to
 the solver (a wire); see Code bus and Timing. No other path runs
@@ -163,27 +164,27 @@ rst_ni                in   1                release at 4 ns    asynchronous rese
 expected_signature_i  in   32               valid at 4 ns;     CRC-32 the store must have (strap or
                                             stable while       fuse value); read only in the compare
                                             ``rst_ni`` high    cycle
-solver_address_i      in   15               valid at 2 ns      the solver's ``address_o`` (a flop)
-solver_psen_n_i       in   1                valid at 2 ns      the solver's ``psen_n_o`` (a flop)
+solver_address_i      in   15               valid at 3 ns      the solver's ``address_o`` (a flop)
+solver_psen_n_i       in   1                valid at 3 ns      the solver's ``psen_n_o`` (a flop)
 solver_code_o         out  8      (wire)    wire from          the solver's ``code_i``: the store's
                                             ``store_code_i``   byte, always; out by 12 ns
-solver_rst_no         out  1      0         flop               the solver's ``rst_ni``: low until a
+solver_rst_no         out  1      0         flop, 3 ns         the solver's ``rst_ni``: low until a
                                                                pass, then high until ``rst_ni`` falls
-store_address_o       out  15     0000h     mux, select flop   the store's address: the checker's
-                                                               read address flop until a pass, the
+store_address_o       out  15     0000h     mux, select flop;  the store's address: the checker's
+                                            out by 5 ns        read address flop until a pass, the
                                                                solver's ``address_o`` after it
-store_psen_n_o        out  1      1         mux, select flop   the store's read strobe, low to read:
-                                                               the checker's flop until a pass, the
+store_psen_n_o        out  1      1         mux, select flop;  the store's read strobe, low to read:
+                                            out by 5 ns        the checker's flop until a pass, the
                                                                solver's ``psen_n_o`` after it
 store_code_i          in   8                valid at 11 ns     the byte at ``store_address_o`` from
                                                                the asynchronous store
-done_o                out  1      0         flop               the check has ended (pass or fail);
+done_o                out  1      0         flop, 3 ns         the check has ended (pass or fail);
                                                                until reset
-pass_o                out  1      0         flop               the check passed; until reset
-fail_safe_o           out  1      0         flop               sticky: the check failed; until reset
-cause_o               out  2      00        flop               ``signature_cause_e``: why it failed
+pass_o                out  1      0         flop, 3 ns         the check passed; until reset
+fail_safe_o           out  1      0         flop, 3 ns         sticky: the check failed; until reset
+cause_o               out  2      00        flop, 3 ns         ``signature_cause_e``: why it failed
                                                                (see Causes); sticky
-signature_o           out  32     00000000  flop               the value the verdict was taken on:
+signature_o           out  32     00000000  flop, 3 ns         the value the verdict was taken on:
                                                                the store's CRC-32, or the engine's
                                                                known-answer result after that failed
 ====================  ===  =====  ========  =================  ======================================
@@ -872,70 +873,86 @@ The code-bus chain
 
 The checker sits in the solver's code-fetch path. The solver's
 specification (section "Timing") gives that path 60 % of the period, 12 ns,
-from the rising edge to ``code_i`` at the solver: the address flop's
-clock-to-output, the wires and the store's access time. With the checker in
-the path the 12 ns are split so:
+from the rising edge to ``code_i`` at the solver: the address flop, valid at
+15 %, and 45 % for the wires and the store's access time. With the checker
+in the path the 12 ns are split so:
 
-=====  ==================================================  ===========  =========================
+=====  ==================================================  ===========  ==========================
 step   from, to                                            budget       in the SDC
-=====  ==================================================  ===========  =========================
-1      the solver's address flop to ``solver_address_i``   2 ns (10 %)  input delay 2 ns on
-       and ``solver_psen_n_i``: clock-to-output and wire                ``solver_address_i``,
-                                                                        ``solver_psen_n_i``
-2      through the checker's mux to ``store_address_o``,   2 ns (10 %)  output delay 16 ns on
+=====  ==================================================  ===========  ==========================
+1      the solver's address flop to ``solver_address_i``   3 ns (15 %)  input delay 3 ns on
+       and ``solver_psen_n_i``: clock-to-output and                     ``solver_address_i``,
+       output stage, the solver's output time                           ``solver_psen_n_i``
+2      through the checker's mux to ``store_address_o``,   2 ns (10 %)  output delay 15 ns on
        ``store_psen_n_o``: input buffer, one 2:1 mux,                   ``store_address_o``,
-       output buffer                                                    ``store_psen_n_o``
-3      the store: wire, access time (address or            7 ns (35 %)  (between the two)
+       output buffer                                                    ``store_psen_n_o``: out
+                                                                        by 5 ns (25 %)
+3      the store: wire, access time (address or            6 ns (30 %)  (between the two)
        ``psen_n`` to code byte), wire back
-4      ``store_code_i`` to ``solver_code_o``: the          1 ns (5 %)   input delay 11 ns on
-       feed-through (input and output buffer, no gate)                  ``store_code_i``, output
-                                                                        delay 8 ns on
-                                                                        ``solver_code_o``
+4      ``store_code_i`` to ``solver_code_o``: the          1 ns (5 %)   input delay 11 ns (55 %)
+       feed-through (input and output buffer, no gate)                  on ``store_code_i``,
+                                                                        output delay 8 ns on
+                                                                        ``solver_code_o``: out by
+                                                                        12 ns (60 %)
 5      the wire to the solver's ``code_i``                 in step 4    the solver's input delay
                                                                         12 ns
-=====  ==================================================  ===========  =========================
+=====  ==================================================  ===========  ==========================
+
+Steps 1, 2 and 4 are the solver's and the checker's own constraints and
+step 3 is what they leave the store, so the shares add up to the 60 %: each
+block laid out alone against its own constraints keeps the chain within the
+cycle.
 
 So the delay the checker adds to the solver's address-to-code path is one
 2:1 mux on the way out (step 2, budget 2 ns: one cell and the port
 buffers) and a feed-through on the way back (step 4, budget 1 ns: the port
 buffers only); the solver's own 8 ns after ``code_i`` are untouched. What the SDC
-assumes of the store: its address and ``psen_n`` are at its pins 4 ns after
+assumes of the store: its address and ``psen_n`` are at its pins 5 ns after
 the edge, and its code byte must be at ``store_code_i`` 11 ns after the
-edge: an access time of at most 7 ns including both wires, where the solver
-alone would offer the store up to 12 ns less its own clock-to-output. Step 1
-is an assumption about the solver: its ``address_o`` and ``psen_n_o`` are
-flops (the solver's specification, section "Ports and parameters"), but its
-own constraints only require them by 16 ns; an integrator checks the 2 ns at
-system level.
+edge: an access time of at most 6 ns including both wires, where a store
+wired straight to the solver would get 9 ns (45 %). Step 1 is the solver's
+own output budget: its ``address_o`` and ``psen_n_o`` are flops, valid at
+15 % (the solver's specification, section "Timing"). The wire from its pins
+to the checker's lies in neither block's budget; the integrator keeps it
+short and checks it at system level.
 
 The checker's own read requests take the same path from its address and
-``psen_n`` flops: clock-to-output and the mux within 4 ns, the store as in
+``psen_n`` flops: clock-to-output and the mux within 5 ns, the store as in
 step 3, and ``store_code_i`` at 11 ns into the engine.
+
+Every input's earliest arrival is 0 and every output's is the edge itself,
+as in the solver's specification: the solver's flops may change just after
+the edge, and so may the store's byte, which follows its address at once
+(the address flop's minimum clock-to-output plus the store's output hold,
+taken as 0 since the store states no figure). The solver, the store and the
+partners time their own hold with an earliest arrival of 0, so an output
+must only not change before the edge; the code-bus mux and feed-through
+need no minimum delay.
 
 Other ports
 -----------
 
-======================================  ==========================  ========================================
-ports                                   budget                      reason
-======================================  ==========================  ========================================
-``store_code_i`` into the engine        input delay 55 % (11 ns),   the byte mux, the eight unrolled bit
-                                        9 ns to the CRC register    steps (a few XOR levels) and the
-                                                                    register's setup
-``expected_signature_i``                input delay 20 % (4 ns)     a static strap or fuse value; timed as
-                                                                    a synchronous input so that no endpoint
-                                                                    is unconstrained and a strap driven by
-                                                                    a flop on ``clk_i`` works too
-``rst_ni`` (release)                    input delay 20 % (4 ns)     launched by the integrator's
-                                                                    synchronizer flop; recovery and removal
-                                                                    are timed
-``solver_rst_no``                       output delay 80 % (16 ns)   the solver's specification times its
-                                                                    ``rst_ni`` release as an input at 4 ns:
-                                                                    the release flop and the wire must be
-                                                                    there by then
-``done_o``, ``pass_o``,                 output delay 20 % (4 ns)    flops; the wire to the partner and its
-``fail_safe_o``, ``cause_o``,                                       setup
+======================================  ============================  ========  ========================================
+ports                                   latest                        earliest  reason
+======================================  ============================  ========  ========================================
+``store_code_i`` into the engine        input delay 55 % (11 ns),     0         the byte mux, the eight unrolled bit
+                                        9 ns to the CRC register                steps (a few XOR levels) and the
+                                                                                register's setup
+``expected_signature_i``                input delay 20 % (4 ns)       0         a static strap or fuse value; timed as
+                                                                                a synchronous input so that no endpoint
+                                                                                is unconstrained and a strap driven by
+                                                                                a flop on ``clk_i`` works too
+``rst_ni`` (release)                    input delay 20 % (4 ns)       0         launched by the integrator's
+                                                                                synchronizer flop; recovery and removal
+                                                                                are timed
+``solver_rst_no``                       valid at 15 % (3 ns)          0         a flop; the solver's specification
+                                                                                times its ``rst_ni`` release as an
+                                                                                input at 4 ns, and the 5 % between is
+                                                                                the wire's
+``done_o``, ``pass_o``,                 valid at 15 % (3 ns)          0         flops; the partner's input assumes
+``fail_safe_o``, ``cause_o``,                                                   20 %
 ``signature_o``
-======================================  ==========================  ========================================
+======================================  ============================  ========  ========================================
 
 Drive and load as in the solver's specification: every input but ``clk_i``
 driven by ``sky130_fd_sc_hd__buf_2``, every output loaded with 0.05 pF, and
@@ -993,5 +1010,5 @@ Limitations
   glitch starts at most a read whose byte nobody takes.
 - The code byte reaches the solver unchecked in every phase; it is harmless
   only because the solver is held in reset until the pass.
-- The store access budget is 7 ns (see Timing), shorter than the solver
-  alone would allow.
+- The store access budget is 6 ns (see Timing), shorter than the 9 ns the
+  solver alone would allow.

@@ -106,29 +106,30 @@ Exactly the ports of the requirements. Every output is driven straight from a
 flop (the upper seven bits of ``address_o`` are constant zero). No path runs
 combinationally from an input port to an output port. An input's timing is
 its latest arrival after the rising edge of ``clk_i`` (the input delay of the
-constraints); an output marked "flop" changes only just after a rising edge
-and leaves 4 ns to the partner (see Timing).
+constraints); its earliest is 0 for every input. An output marked "flop"
+changes only just after a rising edge and is valid 3 ns (15 %) after it,
+1 ns before the 4 ns that a partner's input assumes (see Timing).
 
 ==============  ===  =====  =====  ===============  ===============================
 port            dir  width  reset  timing           meaning
 ==============  ===  =====  =====  ===============  ===============================
 clk_i           in   1             20 ns period     the only clock
 rst_ni          in   1             release at 4 ns  asynchronous reset, active low
-address_o       out  15     0000h  flop             ``{7'b0, fetch PC}``
-psen_n_o        out  1      1      flop             low while the core fetches
+address_o       out  15     0000h  flop, 3 ns       ``{7'b0, fetch PC}``
+psen_n_o        out  1      1      flop, 3 ns       low while the core fetches
 code_i          in   8             valid at 12 ns   code byte at ``address_o``
                                                     from the asynchronous store
 in_valid_i      in   1             valid at 4 ns    an input flit is on
                                                     ``in_data_i``
 in_data_i       in   8             valid at 4 ns    input flit (track or point
                                                     status)
-in_credit_o     out  1      0      flop             one pulse per flit consumed
-out_valid_o     out  1      0      flop             an output flit is on
+in_credit_o     out  1      0      flop, 3 ns       one pulse per flit consumed
+out_valid_o     out  1      0      flop, 3 ns       an output flit is on
                                                     ``out_data_o``
-out_data_o      out  8      00h    flop             output flit (signal aspect);
+out_data_o      out  8      00h    flop, 3 ns       output flit (signal aspect);
                                                     holds between flits
 out_credit_i    in   1             valid at 4 ns    one pulse per credit returned
-fail_safe_o     out  1      0      flop             sticky; cleared only by reset
+fail_safe_o     out  1      0      flop, 3 ns       sticky; cleared only by reset
 ==============  ===  =====  =====  ===============  ===============================
 
 ==============  =======  =================  =====================================
@@ -633,21 +634,52 @@ Timing
 -40 C, 1.95 V) corners. Every port is constrained
 (``constraints/glint_solver.sdc``).
 
-===============================================  ========================  ====================================
-port                                             budget                    reason
-===============================================  ========================  ====================================
-``code_i``                                       input delay 60 % (12 ns)  the asynchronous store's access
-                                                                           time lies between the ``address_o``
-                                                                           flop and the capture of ``code_i``:
-                                                                           it gets most of the cycle
-``in_valid_i``, ``in_data_i``, ``out_credit_i``  input delay 20 % (4 ns)   the partner's clock-to-output and
-                                                                           the wire
-``rst_ni`` (release)                             input delay 20 % (4 ns)   launched by the integrator's
-                                                                           synchronizer flop; the release is
-                                                                           timed for recovery and removal
-all outputs                                      output delay 20 % (4 ns)  the wire to the partner and its
-                                                                           setup; every output is a flop
-===============================================  ========================  ====================================
+=============================================  ============  ========  ======================================
+port                                           latest        earliest  reason
+=============================================  ============  ========  ======================================
+``code_i``                                     60 % (12 ns)  0         the asynchronous store's byte: its
+                                                                       access time and wires lie between
+                                                                       ``address_o`` (15 %) and the capture
+                                                                       of ``code_i``, 45 % (9 ns); the byte
+                                                                       starts to change as soon as
+                                                                       ``address_o`` does, just after the
+                                                                       edge that captures ``code_i``
+``in_valid_i``, ``in_data_i``,                 20 % (4 ns)   0         the partner's flop (15 %) and one
+``out_credit_i``                                                       wire or gate; the flop may change
+                                                                       just after the edge
+``rst_ni`` (release)                           20 % (4 ns)   0         launched by the integrator's
+                                                                       synchronizer flop; timed for
+                                                                       recovery and removal
+``address_o``, ``psen_n_o``                    15 % (3 ns)   0         flops; they start the store's access
+                                                                       time
+all other outputs                              15 % (3 ns)   0         flops; a partner's input assumes
+                                                                       20 %, and the 5 % between is the room
+                                                                       for one wire or gate
+=============================================  ============  ========  ======================================
+
+For an input, latest and earliest are its arrival after the rising edge
+(``set_input_delay -max`` and ``-min``). For an output, latest is the time
+by which it is valid (an output delay of 85 %, 17 ns, left for the partner)
+and earliest the time before which it must not change (output delay 0): the
+partner times its own hold with an earliest arrival of 0, so an output must
+only not change before the edge.
+
+Every input's earliest arrival is stated, since SDC otherwise takes the
+latest as the earliest too, and the hold and removal checks at the ports
+would credit the inputs with 4 to 12 ns they do not have. A partner's flop
+may change just after the edge. The store's byte follows its address at
+once: the earliest arrival of ``code_i`` is the address flop's minimum
+clock-to-output plus the store's output hold, taken as 0 since the store
+states no figure.
+
+The output time of 15 % makes the budgets of a chain of blocks add up within
+the cycle: a flop's output at 15 % and the partner's input at 20 % leave 5 %
+(1 ns) for one wire or gate between two blocks. The lockstep comparator's
+feed-throughs and credit gate and the signature checker's code-bus mux and
+feed-through sit in such chains, and their specifications (section "Timing")
+split the budgets. On the code bus a store wired straight to the solver gets
+45 % (9 ns) for its access time and wires; behind the signature checker it
+gets 30 % (6 ns).
 
 After ``code_i`` only two paths remain, in about 8 ns: the capture into the
 fetch register, and the branch target (one 8-bit add of ``rel`` to the

@@ -125,8 +125,9 @@ Every output is driven straight from a flop; no path runs combinationally
 from an input port to an output port. "Off" is the low level everywhere: a
 stopped drive, a stopped master enable and every output in reset are low.
 Timing is as in the solver's specification, section "Ports and parameters":
-an input's figure is its latest arrival after the rising edge of ``clk_i``;
-an output marked "flop" changes just after a rising edge.
+an input's figure is its latest arrival after the rising edge of ``clk_i``,
+and its earliest is 0 for every synchronous input; an output marked "flop"
+changes just after a rising edge and is valid 3 ns (15 %) after it.
 
 =======================  ===  ===========  =====  ================  =====================================
 port                     dir  width        reset  timing            meaning
@@ -136,7 +137,7 @@ rst_ni                   in   1                   release at 4 ns   asynchronous
 cmd_valid_i              in   1                   valid at 4 ns     a command flit is on ``cmd_data_i``
 cmd_data_i               in   8                   valid at 4 ns     command byte: bit n energizes
                                                                     output n
-cmd_credit_o             out  1            0      flop              one pulse per flit taken, in the
+cmd_credit_o             out  1            0      flop, 3 ns        one pulse per flit taken, in the
                                                                     cycle after it
 healthy_i                in   1                   valid at 4 ns     high while the sender has not failed
                                                                     safe (the solver's ``fail_safe_o``
@@ -145,20 +146,20 @@ readback_i               in   NUM_OUTPUTS         asynchronous      readback of 
                                                                     field
 master_readback_i        in   1                   asynchronous      readback of the field's power
                                                                     cut-off: high while it is energized
-drive_o                  out  NUM_OUTPUTS  0      flop              dynamic drive of each output
-master_enable_o          out  1            0      flop              dynamic enable of the field's power
+drive_o                  out  NUM_OUTPUTS  0      flop, 3 ns        dynamic drive of each output
+master_enable_o          out  1            0      flop, 3 ns        dynamic enable of the field's power
                                                                     cut-off
-stale_o                  out  1            0      flop              sticky: the command once expired
-open_fault_o             out  NUM_OUTPUTS  0      flop              sticky, per output: open circuit or
+stale_o                  out  1            0      flop, 3 ns        sticky: the command once expired
+open_fault_o             out  NUM_OUTPUTS  0      flop, 3 ns        sticky, per output: open circuit or
                                                                     stuck-off
-stuck_on_fault_o         out  NUM_OUTPUTS  0      flop              sticky, per output: stuck-on
-master_open_fault_o      out  1            0      flop              sticky: the master enable's readback
+stuck_on_fault_o         out  NUM_OUTPUTS  0      flop, 3 ns        sticky, per output: stuck-on
+master_open_fault_o      out  1            0      flop, 3 ns        sticky: the master enable's readback
                                                                     stayed low while it was high (open
                                                                     or stuck-off cut-off)
-master_stuck_on_fault_o  out  1            0      flop              sticky: the master enable's readback
+master_stuck_on_fault_o  out  1            0      flop, 3 ns        sticky: the master enable's readback
                                                                     was high while it was low
-protocol_fault_o         out  1            0      flop              sticky: a flit with no sender credit
-health_lost_o            out  1            0      flop              sticky: ``healthy_i`` seen low
+protocol_fault_o         out  1            0      flop, 3 ns        sticky: a flit with no sender credit
+health_lost_o            out  1            0      flop, 3 ns        sticky: ``healthy_i`` seen low
 =======================  ===  ===========  =====  ================  =====================================
 
 Bit n of every per-output port belongs to output n, for n = 0 to
@@ -970,27 +971,42 @@ Timing
 (``constraints/glint_vital_driver.sdc``), with the solver's budgets for the
 synchronous ports.
 
-==================================  ========================  ========================================
-port                                budget                    reason
-==================================  ========================  ========================================
-``cmd_valid_i``, ``cmd_data_i``,    input delay 20 % (4 ns)   launched by the sender's flops on
-``healthy_i``                                                 ``clk_i`` (``out_valid_o``,
-                                                              ``out_data_o``, ``fail_safe_o`` through
-                                                              the integrator's inverter) and the wire
-``rst_ni`` (release)                input delay 20 % (4 ns)   launched by the integrator's reset
-                                                              synchronizer; timed for recovery and
-                                                              removal
-``readback_i``,                     no hold check; the wire   asynchronous to ``clk_i``: any arrival
-``master_readback_i``               to the first              is legal, metastability is resolved by
-                                    synchronizer stage at     the second stage, not by timing, and
-                                    most one period, with no  each bit is checked alone, so no skew
-                                    clock relation            bound between bits is needed; the
-                                                              bound only keeps a long route from
-                                                              going unnoticed
-all outputs                         output delay 20 % (4 ns)  the wire to the partner or the field
-                                                              interface and its setup; every output
-                                                              is a flop
-==================================  ========================  ========================================
+=================================  ================  ========  ========================================
+port                               latest            earliest  reason
+=================================  ================  ========  ========================================
+``cmd_valid_i``, ``cmd_data_i``    20 % (4 ns)       0         launched by the sender's ``out_valid_o``
+                                                               and ``out_data_o`` flops on ``clk_i``
+                                                               (15 %) and the wire
+``healthy_i``                      20 % (4 ns)       0         the sender's ``fail_safe_o`` flop
+                                                               (15 %) and the integrator's inverter in
+                                                               the 5 % between
+``rst_ni`` (release)               20 % (4 ns)       0         launched by the integrator's reset
+                                                               synchronizer; timed for recovery and
+                                                               removal
+``readback_i``,                    no clock          no hold   asynchronous to ``clk_i``: any arrival
+``master_readback_i``              relation; the     check     is legal, metastability is resolved by
+                                   wire to the                 the second stage, not by timing, and
+                                   first                       each bit is checked alone, so no skew
+                                   synchronizer                bound between bits is needed; the
+                                   stage at most               bound only keeps a long route from
+                                   one period                  going unnoticed
+``cmd_credit_o``                   15 % (3 ns)       0         a flop; it may feed the lockstep
+                                                               comparator's ``out_credit_i``, which
+                                                               passes it on as a wire and so expects
+                                                               it at 15 %
+all other outputs                  15 % (3 ns)       0         flops; the wire to the partner or the
+                                                               field interface, whose input assumes
+                                                               20 %
+=================================  ================  ========  ========================================
+
+For a synchronous input, latest and earliest are its arrival after the
+edge; for an output, the time by which it is valid and the time before
+which it must not change. A partner's flop may change just after the edge,
+so every synchronous input's earliest arrival is 0; the partners time their
+own hold with an earliest arrival of 0, so an output must only not change
+before the edge. A readback's exception is the one in the constraints: its
+input delay of 0 only gives the path a start, its hold check is removed, and
+a bound of one period replaces its setup check.
 
 The longest internal paths start at ``cmd_valid_i`` and ``healthy_i``: the S
 compare or the health term, ``stop_all`` or ``expiry_stop``, ``run[n]`` and
