@@ -1,0 +1,9 @@
+# Icarus command file of the signature checker's gate-level bench. The bench
+# takes the cell models' time unit, so that their unit delay is 1 ns of the
+# 20 ns clock. Icarus cannot run the bench's CRC-32 and cycle model (classes):
+# the vectors come from the file that the bench's Verilator run on the RTL
+# wrote.
++timescale+1ns/1ps
+tests/gate/glint_signature_gate_pkg.sv
+tests/gate/glint_signature_gate_vectors_icarus.sv
+tests/gate/tb_glint_signature_checker_gate.sv
