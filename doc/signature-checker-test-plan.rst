@@ -112,19 +112,24 @@ Regression lists
 
 In the format of the solver's test plan, section "Regression lists".
 
-======================  ==================  ==============================================
-list                    build               parameters
-======================  ==================  ==============================================
-``signature_unit``      sig_default         STORE_BYTES 256 (the default)
-``signature_unit``      sig_1               1: the smallest store, one read cycle
-``signature_unit``      sig_77              77: the odd size of ``make elab``
-``signature_unit``      sig_255             255: the largest odd size, the read address
-                                            never reaching FFh
-``signature_system``    sigsys_default      STORE_BYTES 256; solver IN_CREDITS 4,
-                                            OUT_CREDITS 4, WDOG_CYCLES 4096
-``signature_system``    sigsys_77           STORE_BYTES 77 (the 48-byte route scan fits;
-                                            random bytes above 77); the same solver
-======================  ==================  ==============================================
+==========================  =======================  ==============================================
+list                        build                    parameters
+==========================  =======================  ==============================================
+``signature_unit``          sig_default              STORE_BYTES 256 (the default)
+``signature_unit``          sig_1                    1: the smallest store, one read cycle
+``signature_unit``          sig_77                   77: the odd size of ``make elab``
+``signature_unit``          sig_255                  255: the largest odd size, the read address
+                                                     never reaching FFh
+``signature_system``        sigsys_default           STORE_BYTES 256; solver IN_CREDITS 4,
+                                                     OUT_CREDITS 4, WDOG_CYCLES 4096
+``signature_system``        sigsys_77                STORE_BYTES 77 (the 48-byte route scan fits;
+                                                     random bytes above 77); the same solver
+``formal_sva_signature``    formal_sva_sig_default,  the proofs' SVA twins bound into the unit
+                            formal_sva_sig_1,        bench at STORE_BYTES 256, 1 and 77 (see
+                            formal_sva_sig_77        Formal proofs)
+``gate_signature``          gate_signature_rtl       the gate-level bench on the RTL, STORE_BYTES
+                                                     256 (see Gate-level test)
+==========================  =======================  ==============================================
 
 Runs: every unit test at seeds 1, 2 and 3 on sig_default, sig_1 and sig_77
 (corrupt_one_bit and random at 1 to 6), at seeds 1 and 2 on sig_255;
@@ -275,6 +280,195 @@ no point). A bench's own runs are checked with ``check_coverage.py <folder>
 --blocks glint_signature_checker --docs doc/signature-checker-test-plan.rst``
 on a regression of the two lists built with line, expression and user
 coverage.
+
+Formal proofs
+=============
+
+``make formal`` runs ``tests/formal/glint_signature_checker.sby``: SymbiYosys
+in prove mode, k-induction with yices (``smtbmc yices``, depth 4), on the whole
+checker with ``tests/formal/glint_signature_checker_checker.sv`` bound in and
+every input free after a reset in the first cycle (``rst_ni`` again in any
+cycle, any ``expected_signature_i``, store byte and solver bus). The checker
+keeps its own cycle model of the specification (the cycle since the latest
+release, the outcome); its verdicts read the register as the design shows it,
+``crc_value``. The sequence group ties the model to the observation nets; it
+is proved in every task again, as the other groups' lemmas. Every proof task
+runs at STORE_BYTES 256 (``_default``), 1 (``_small``) and 77 (``_odd``).
+
+=====================  ================================================================  ===============
+tasks                  what is proved                                                    engine
+=====================  ================================================================  ===============
+``seq_*``              state, known-answer index and byte, engine step, init and byte    smtbmc yices,
+                       select, verdict and the checker's address and ``psen_n`` flops    k-induction
+                       in every cycle from each release, as the Sequence tables give
+                       them (a reset mid-check restarts the count); every output and
+                       observation net at its reset value in any cycle with ``rst_ni``
+                       low
+``release_*``          ``solver_rst_no`` high exactly from the cycle after a pass        smtbmc yices,
+                       verdict until reset, rising only in cycle 11 + N and only after   k-induction
+                       ``VERDICT_PASS``; a pass only in the compare cycle, with the
+                       register equal to ``expected_signature_i``, after a known-answer
+                       check that found CBF43926h; ``solver_rst_no`` only with
+                       ``pass_o`` and never with ``fail_safe_o``
+``status_*``           ``done_o``, ``pass_o``, ``fail_safe_o``, ``cause_o`` and          smtbmc yices,
+                       ``signature_o`` as the Status outputs table gives them for each   k-induction
+                       outcome; ``pass_o`` and ``fail_safe_o`` never both, ``done_o``
+                       their OR, ``cause_o`` never 11 and not NONE exactly with
+                       ``fail_safe_o``; ``done_o`` rising in cycle 10 with KAT or in
+                       cycle 11 + N otherwise; ``signature_o`` the register of the
+                       verdict cycle; all of them and ``solver_rst_no`` unchanged once
+                       ``done_o`` is high, until reset
+``bus_*``              the store's address and ``psen_n`` the checker's (address c - 10  smtbmc yices,
+                       in the read, ``psen_n`` low exactly in cycles 10 .. 9 + N) until  k-induction
+                       the pass and the solver's after it; the select equal to
+                       ``solver_rst_no`` and static once high; no store read before the
+                       known-answer check passed; reads at 0 .. N - 1 in order, one per
+                       clock, none at N or above; ``solver_code_o`` equal to
+                       ``store_code_i`` in every cycle
+``engine_*``           the register 00000000h in reset (from the second clock edge in    smtbmc yices,
+                       reset) and in the first read cycle, and unchanged from the        k-induction
+                       compare cycle on
+``anyengine_*``        the sequence, release, status and bus groups with the register    smtbmc yices,
+                       ``u_crc32.crc_q`` cut free (Yosys ``cutpoint``): they hold        k-induction
+                       whatever the engine computes, a stuck or broken engine among
+                       them
+``cover_small``        N = 1: a pass, a mismatch and its cause, the release, the last    smtbmc yices,
+                       read, a solver read after the pass, and a pass after a reset in   cover, depth 30
+                       the store read
+``cover_anyengine``    N = 1 with the register free: the same and a known-answer         smtbmc yices,
+                       failure with its cause (the real engine always finds CBF43926h,   cover, depth 30
+                       so only the free register reaches it)
+=====================  ================================================================  ===============
+
+The same properties run as concurrent SVA (``sva_*``, written with ``$past``,
+``$rose``, ``|->`` and ``|=>``) bound into the unit bench at STORE_BYTES 256,
+1 and 77 on every unit test, the stuck-bit tests included
+(``tests/cases/formal_sva_signature.list``, builds ``formal_sva_sig_default``,
+``formal_sva_sig_1`` and ``formal_sva_sig_77``).
+
+Not proved: the CRC-32 arithmetic (the known-answer values K1 .. K9 and the
+store's CRC-32), which the unit bench's cycle model checks in every cycle; a
+twin of it would fail in the stuck-bit tests, which force the register. Also
+not proved: the next state of the two encodings that are no state (6 and 7),
+unreachable from reset; ``store_psen_n_o`` high at the hand-over edge, which
+depends on the solver's own reset behaviour; the timing paths. The proofs
+sample ``rst_ni`` once per cycle, so a reset that falls inside a cycle counts
+from that cycle; the unit bench runs the falls inside a cycle.
+
+Gate-level test
+===============
+
+``tb_glint_signature_checker_gate`` (``tests/gate/``), for ``make gate
+BLOCK=glint_signature_checker``, at the default STORE_BYTES 256. Icarus
+cannot run the bench's CRC-32 and cycle model (classes of
+``glint_signature_bench_pkg``), so the bench takes its stimulus and its
+expected outputs from vectors: ``glint_signature_gate_vectors`` (Verilator)
+checks the bench's CRC-32 with ``self_test`` first, then runs
+``glint_signature_model`` over the scenario of the seed and writes the two
+store images of the run and one word per cycle with the inputs applied in it
+and every output the model expects in it; its Icarus twin of the same module
+name (``glint_signature_gate_vectors_icarus.sv``) reads the file. A store
+model in the bench answers the checker's ``store_address_o`` and
+``store_psen_n_o`` as the asynchronous 256-byte store: the image's byte while
+``psen_n`` is low, unknown above its bytes, a fresh byte of the vectors while
+``psen_n`` is high.
+
+The scenario: reset from time 0 (the netlist starts from X, every other
+input unknown until the first vector), held 3 to 6 cycles; a boot cut by a
+reset in a random cycle from the known-answer test to the compare; a
+passing boot of the clean store (the route scan on seed 1, random bytes on
+the others) with its bench-computed CRC-32 as the strap, followed by 64 to
+128 cycles of a random solver bus; then, in an order of the seed, the store
+with one bit of one signed byte flipped and the clean strap, and the clean
+store with one strap bit wrong, each watched 40 to 80 cycles after its
+verdict. Before the pass the solver's side is random bad input (a solver
+fetching while in reset); after it, its reads have the upper address bits
+zero. The strap is random in the first cycle of each reset and the boot's
+own from the second. The vectors fail to build if the model disagrees with
+the specification's figures: first read in cycle 10, the pass in cycle 11 +
+N (267, at most the target 272) with the store's CRC-32 as ``signature_o``
+and at least 16 solver reads after it, each mismatch in cycle 11 + N with
+cause MISMATCH and the solver never released, one pass, two mismatches and
+three resets in operation.
+
+The bench applies each cycle's inputs 4 ns after the edge and compares every
+output at the falling edge, named port by port, and fails on any unknown
+output in any cycle, from the first cycle of reset on. Without the model it
+also checks that ``solver_code_o`` is the store's byte in every cycle, that
+``solver_rst_no`` rises only in cycle 11 + N of its boot and only with
+``pass_o`` and without ``fail_safe_o``, that from then on the store sees the
+solver's address and ``psen_n`` and each solver read gets the image's byte,
+and that the releases, mismatch fail-safes and resets it saw at the ports
+are the vectors' counts, none zero.
+
+=====================  =====================================================================
+run                    what
+=====================  =====================================================================
+gate_signature (RTL)   the regression build ``gate_signature_rtl``
+                       (``tests/cases/gate_signature.list``, seeds 1 to 3): the RTL in
+                       Verilator against the vectors of its seed; ``make gate`` runs it
+                       once per seed to write the vectors
+gate_signature (gate)  ``make gate BLOCK=glint_signature_checker``: the synthesized
+                       (``GATE_NETLIST=.../1_2_yosys.v``) or the routed netlist in Icarus
+                       with the kit's cell models (``-DFUNCTIONAL``, unit delays), the same
+                       vectors
+=====================  =====================================================================
+
+Weaknesses of the gate-level test: a known-answer failure is not produced (the
+netlist has no force point of the specification's fault injection, whose
+register bit names differ between netlists), so cause KAT is not seen at
+gate level; the timing of the mux and the feed-through is not measured
+(unit delays); one store size only.
+
+Mutants
+=======
+
+``make mutants`` runs the block's table of deliberate test bugs,
+``tests/mutants/glint_signature_checker.tsv``: 30 one-line RTL faults, each
+planted by ``tests/mutants/mutants.sh`` in its own copy of the sources
+(never in ``rtl/``) and run against the unit-bench test named for it, at
+every seed of that test's run lines on its build. A mutant is killed only by
+a failed check of that test (a bench check, an assertion or the cycle
+watchdog); a build error or a wall-clock time-out counts as an error, not a
+kill. The unmutated copy must pass the same tests.
+
+The lines were drawn once with ``shuf`` from the runner's fixed random
+source for this table (``mutants.sh draw``), over the candidate logic lines
+of the block's units (the package, the CRC-32 engine, the known-answer
+source, the sequencer, the bus mux, the status flops and the top): 15 data
+lines (the engine's register and byte step, the check-string byte, the
+engine's byte mux and the code-byte feed-through, the read address, the mux
+toward the store, the signature flops) and 15 control lines. On each line
+the fault is one a designer could make: an inverted condition, a wrong
+constant or encoding, the textbook CRC's initial value or inversion where
+the register keeps the zlib form, a wrong bit, an off-by-one, swapped mux
+operands, a compare cut to 16 bits, a read address counting the wrong way.
+
+==========================  =====================================================
+result                      count
+==========================  =====================================================
+killed                      30 (15 control, 15 data)
+proved equivalent (eqy)     0
+waived                      0
+survived                    0
+==========================  =====================================================
+
+Tests named: ``crc_model`` (9), ``known_stores`` (13, three of them on
+sig_77 and one on sig_1), ``kat_stuck`` (2), ``wrong_expected`` (2),
+``hand_over`` (2) and ``release_cycle`` (2); every other mutant on
+sig_default. Every mutant fails all three seeds of its test, and the
+unmutated copy passes every named test on its build. No new test was
+needed. The table ran in 19 minutes of wall clock with four mutants at a
+time, on a machine shared with other builds.
+
+Three kills do not show at a port, and the table says how each is seen:
+the sequencer's state output taken from the next state (m14) shows on the
+observation net ``state`` and in the top's read-window assertion; a CRC
+register that clears instead of holding when idle (m23) shows on
+``crc_value`` after the compare and in the engine's hold assertion; a CRC
+register reset to FFFFFFFFh (m27) is stopped first by the engine's own reset
+assertion, and the bench's model compare fails from cycle 0 when the run is
+let on past it.
 
 Weaknesses
 ==========
