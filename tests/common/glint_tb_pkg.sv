@@ -639,4 +639,115 @@ package glint_tb_pkg;
 
   /* verilator lint_on DECLFILENAME */
 
+  // ---------------------------------------------------------------------------
+  // Scan programs that several benches run
+  // ---------------------------------------------------------------------------
+
+  typedef int unsigned glint_addr_q_t[$];
+
+  // The route-locking scan of the solver's test plan (section "Top-level
+  // tests", route_scan), emitted at the cursor and resolved: pop track, point
+  // and request bytes, evaluate two routes with ANL, ORL and XRL, push an
+  // aspect for each, count the scan in R6, SJMP back. Returns the opcode
+  // addresses that every pass reaches, each after an instruction that does
+  // not touch R7 and so never stalls.
+  function automatic glint_addr_q_t emit_route_scan(glint_program prog);
+    glint_addr_q_t steady_addrs;
+    prog.label("scan");
+    prog.mov_a_rn(7);  // track circuits, 1 = clear
+    prog.mov_rn_a(0);
+    steady_addrs.push_back(prog.cursor);
+    prog.mov_a_rn(7);  // point detection, 1 = normal
+    prog.mov_rn_a(1);
+    steady_addrs.push_back(prog.cursor);
+    prog.mov_a_rn(7);  // route requests
+    prog.mov_rn_a(2);
+    // Route 1: requested, tracks clear, points normal.
+    steady_addrs.push_back(prog.cursor);
+    prog.mov_a_rn(0);
+    steady_addrs.push_back(prog.cursor);
+    prog.anl_a_rn(1);
+    steady_addrs.push_back(prog.cursor);
+    prog.anl_a_rn(2);
+    steady_addrs.push_back(prog.cursor);
+    prog.mov_rn_a(3);
+    steady_addrs.push_back(prog.cursor);
+    prog.jz("r1_stop");
+    prog.mov_a_imm(8'h47);
+    prog.orl_a_rn(3);
+    prog.sjmp("r1_send");
+    prog.label("r1_stop");
+    prog.mov_a_imm(8'h52);
+    prog.label("r1_send");
+    prog.mov_rn_a(7);
+    // Route 2: requested, tracks clear, points reverse.
+    prog.mov_a_imm(8'hFF);
+    steady_addrs.push_back(prog.cursor);
+    prog.xrl_a_rn(1);
+    steady_addrs.push_back(prog.cursor);
+    prog.anl_a_rn(0);
+    steady_addrs.push_back(prog.cursor);
+    prog.anl_a_rn(2);
+    steady_addrs.push_back(prog.cursor);
+    prog.swap_a();
+    steady_addrs.push_back(prog.cursor);
+    prog.mov_rn_a(4);
+    steady_addrs.push_back(prog.cursor);
+    prog.jz("r2_stop");
+    prog.clr_c();
+    prog.addc_a_rn(4);
+    prog.addc_a_imm(8'h01);
+    prog.mov_rn_a(7);
+    prog.sjmp("r2_done");
+    prog.label("r2_stop");
+    prog.setb_c();
+    prog.addc_a_imm(8'h00);
+    prog.xrl_a_rn(5);
+    prog.mov_rn_a(7);
+    prog.label("r2_done");
+    prog.mov_rn_a(5);
+    // Scan counter.
+    steady_addrs.push_back(prog.cursor);
+    prog.mov_a_rn(6);
+    steady_addrs.push_back(prog.cursor);
+    prog.addc_a_imm(8'h01);
+    steady_addrs.push_back(prog.cursor);
+    prog.mov_rn_a(6);
+    steady_addrs.push_back(prog.cursor);
+    prog.sjmp("scan");
+    prog.resolve();
+    return steady_addrs;
+  endfunction
+
+  // The scan of the companions' system benches that can be sent to a trip,
+  // emitted at the cursor and resolved: two status bytes and a request byte
+  // in, one command byte out (the request ORed onto tracks and points ANDed,
+  // XORed with command_mask). trip_byte in the point slot sends it to the
+  // illegal opcode after the loop.
+  function automatic void emit_trip_scan(glint_program prog, bit [7:0] trip_byte,
+                                         bit [7:0] command_mask);
+    prog.mov_a_imm(trip_byte);
+    prog.mov_rn_a(2);
+    prog.mov_a_imm(command_mask);
+    prog.mov_rn_a(3);
+    prog.label("scan");
+    prog.mov_a_rn(7);  // track circuits, 1 = clear
+    prog.mov_rn_a(0);
+    prog.mov_a_rn(7);  // point detection, 1 = in position
+    prog.mov_rn_a(1);
+    prog.xrl_a_rn(2);  // the trip byte sends the scan to the illegal opcode
+    prog.jz("trap");
+    prog.mov_a_rn(0);
+    prog.anl_a_rn(1);  // tracks clear and points in position
+    prog.mov_rn_a(4);
+    prog.mov_a_rn(7);  // route requests
+    prog.orl_a_rn(4);
+    prog.xrl_a_rn(3);
+    prog.mov_rn_a(7);  // the command byte
+    prog.sjmp("scan");
+    prog.label("trap");
+    prog.raw(TB_ILLEGAL_FILL);
+    prog.resolve();
+  endfunction
+
 endpackage

@@ -983,56 +983,6 @@ module tb_glint_solver
     feed_enable = 1'b0;
   endtask
 
-  // A route-locking scan over random track, point and request bytes.
-  task automatic build_route_scan(input glint_program prog);
-    prog.label("scan");
-    prog.mov_a_rn(7);  // track circuits, 1 = clear
-    prog.mov_rn_a(0);
-    prog.mov_a_rn(7);  // point detection, 1 = normal
-    prog.mov_rn_a(1);
-    prog.mov_a_rn(7);  // route requests
-    prog.mov_rn_a(2);
-    // Route 1: requested, tracks clear, points normal.
-    prog.mov_a_rn(0);
-    prog.anl_a_rn(1);
-    prog.anl_a_rn(2);
-    prog.mov_rn_a(3);
-    prog.jz("r1_stop");
-    prog.mov_a_imm(8'h47);
-    prog.orl_a_rn(3);
-    prog.sjmp("r1_send");
-    prog.label("r1_stop");
-    prog.mov_a_imm(8'h52);
-    prog.label("r1_send");
-    prog.mov_rn_a(7);
-    // Route 2: requested, tracks clear, points reverse.
-    prog.mov_a_imm(8'hFF);
-    prog.xrl_a_rn(1);
-    prog.anl_a_rn(0);
-    prog.anl_a_rn(2);
-    prog.swap_a();
-    prog.mov_rn_a(4);
-    prog.jz("r2_stop");
-    prog.clr_c();
-    prog.addc_a_rn(4);
-    prog.addc_a_imm(8'h01);
-    prog.mov_rn_a(7);
-    prog.sjmp("r2_done");
-    prog.label("r2_stop");
-    prog.setb_c();
-    prog.addc_a_imm(8'h00);
-    prog.xrl_a_rn(5);
-    prog.mov_rn_a(7);
-    prog.label("r2_done");
-    prog.mov_rn_a(5);
-    // Scan counter.
-    prog.mov_a_rn(6);
-    prog.addc_a_imm(8'h01);
-    prog.mov_rn_a(6);
-    prog.sjmp("scan");
-    prog.resolve();
-  endtask
-
   task automatic t_route_scan();
     glint_program prog;
     localparam int unsigned NUM_SCANS = 500;
@@ -1047,8 +997,9 @@ module tb_glint_solver
     localparam int unsigned ROUTE_MAX_HOLD = 150;
     int unsigned gap_stalls, withheld_before, withheld_in_scan, phase;
     int unsigned push_stalls_in_scan, exhausted_in_scan;
+    // The route-locking scan over random track, point and request bytes.
     prog = new();
-    build_route_scan(prog);
+    void'(emit_route_scan(prog));
     set_cycle_limit(400000);
     u_receiver.set_delays(1, 8);
     u_sender.set_gaps(0, FAST_GAP_MAX);

@@ -5,6 +5,7 @@ tests/common/glint_tb_pkg.sv
 tests/common/glint_code_store.sv
 tests/common/glint_sender_bfm.sv
 tests/common/glint_receiver_bfm.sv
+tests/common/glint_solver_system.sv
 tests/common/glint_apb_master_bfm.sv
 tests/glint_event_recorder/common/glint_event_model_pkg.sv
 tests/glint_event_recorder/common/glint_event_checker.sv

@@ -37,9 +37,6 @@ module tb_glint_event_system
   /* verilator lint_off SYNCASYNCNET */
   logic        rst_n;
   /* verilator lint_on SYNCASYNCNET */
-  logic [14:0] address;
-  logic        psen_n;
-  logic [ 7:0] code;
   logic        in_valid;
   logic [ 7:0] in_data;
   logic        in_credit;
@@ -59,35 +56,15 @@ module tb_glint_event_system
 
   initial forever #(CLK_HALF) clk = ~clk;
 
-  glint_code_store u_code_store (
-      .clk_i    (clk),
-      .address_i(address),
-      .psen_n_i (psen_n),
-      .code_o   (code)
-  );
-
-  glint_sender_bfm #(
-      .IN_CREDITS(IN_CREDITS)
-  ) u_sender (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .in_valid_o (in_valid),
-      .in_data_o  (in_data),
-      .in_credit_i(in_credit)
-  );
-
-  glint_solver #(
+  glint_solver_system #(
       .IN_CREDITS (IN_CREDITS),
       .OUT_CREDITS(OUT_CREDITS),
       .WDOG_CYCLES(WDOG_CYCLES)
-  ) u_solver (
+  ) u_system (
       .clk_i       (clk),
       .rst_ni      (rst_n),
-      .address_o   (address),
-      .psen_n_o    (psen_n),
-      .code_i      (code),
-      .in_valid_i  (in_valid),
-      .in_data_i   (in_data),
+      .in_valid_o  (in_valid),
+      .in_data_o   (in_data),
       .in_credit_o (in_credit),
       .out_valid_o (out_valid),
       .out_data_o  (out_data),
@@ -221,10 +198,10 @@ module tb_glint_event_system
 
   cp_ers_trip_illegal :
   cover property (@(posedge clk) disable iff (!rst_n)
-      !fail_safe ##1 (fail_safe && u_solver.trip_cause == TRIP_ILLEGAL_OPCODE));
+      !fail_safe ##1 (fail_safe && u_system.u_solver.trip_cause == TRIP_ILLEGAL_OPCODE));
   cp_ers_trip_watchdog :
   cover property (@(posedge clk) disable iff (!rst_n)
-      !fail_safe ##1 (fail_safe && u_solver.trip_cause == TRIP_WATCHDOG));
+      !fail_safe ##1 (fail_safe && u_system.u_solver.trip_cause == TRIP_WATCHDOG));
   cp_ers_freeze_recorded :
   cover property (@(posedge clk) disable iff (!rst_n)
       fail_safe && u_recorder.ram_we && u_recorder.ram_wdata[63:60] == 4'd4);
@@ -254,39 +231,11 @@ module tb_glint_event_system
     forever begin
       @(posedge clk);
       #(DRIVE_DELAY + 1);
-      if (feed_on && rst_n === 1'b1 && u_sender.queued() < FEED_LOW_WATER) begin
-        u_sender.send(next_feed_byte());
+      if (feed_on && rst_n === 1'b1 && u_system.u_sender.queued() < FEED_LOW_WATER) begin
+        u_system.u_sender.send(next_feed_byte());
       end
     end
   end
-
-  function automatic glint_program scan_program();
-    glint_program prog;
-    prog = new();
-    prog.mov_a_imm(TRIP_BYTE);
-    prog.mov_rn_a(2);
-    prog.mov_a_imm(COMMAND_MASK);
-    prog.mov_rn_a(3);
-    prog.label("scan");
-    prog.mov_a_rn(7);  // track circuits
-    prog.mov_rn_a(0);
-    prog.mov_a_rn(7);  // point detection
-    prog.mov_rn_a(1);
-    prog.xrl_a_rn(2);  // the trip byte sends the scan to the illegal opcode
-    prog.jz("trap");
-    prog.mov_a_rn(0);
-    prog.anl_a_rn(1);
-    prog.mov_rn_a(4);
-    prog.mov_a_rn(7);  // route requests
-    prog.orl_a_rn(4);
-    prog.xrl_a_rn(3);
-    prog.mov_rn_a(7);  // the command byte
-    prog.sjmp("scan");
-    prog.label("trap");
-    prog.raw(TB_ILLEGAL_FILL);
-    prog.resolve();
-    return prog;
-  endfunction
 
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(posedge clk);
@@ -305,9 +254,10 @@ module tb_glint_event_system
   task automatic boot(int unsigned percent);
     glint_program prog;
     rst_n = 1'b0;
-    prog  = scan_program();
-    u_code_store.load(prog.image);
-    u_sender.set_gaps(0, 3);
+    prog  = new();
+    emit_trip_scan(prog, TRIP_BYTE, COMMAND_MASK);
+    u_system.u_code_store.load(prog.image);
+    u_system.u_sender.set_gaps(0, 3);
     change_percent = percent;
     foreach (feed_last[i]) feed_last[i] = 8'h00;
     trip_asked = 1'b0;
@@ -402,9 +352,9 @@ module tb_glint_event_system
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "sys_trip_illegal";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
-    u_sender.set_seed(seed);
+    u_system.u_sender.set_seed(seed);
     u_receiver.set_seed(seed);
-    u_code_store.set_seed(seed);
+    u_system.u_code_store.set_seed(seed);
     #0;
     checks = u_check.checks;
     model  = u_check.model;
@@ -442,7 +392,7 @@ module tb_glint_event_system
       default: checks.report_error($sformatf("unknown test %s", test_name));
     endcase
     checks.check_count++;
-    if (u_apb.error_count != 0 || u_sender.errors() != 0 || u_receiver.errors() != 0) begin
+    if (u_apb.error_count != 0 || u_system.u_sender.errors() != 0 || u_receiver.errors() != 0) begin
       checks.report_error("the BFMs counted protocol errors");
     end
     $display("figures: %0d events written, %0d read, %0d exact timestamps, %0d overwrites",

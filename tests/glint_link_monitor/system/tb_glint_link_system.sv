@@ -30,50 +30,30 @@ module tb_glint_link_system
   // Clock, reset, solver, its partners and the monitor's harness
   // ---------------------------------------------------------------------------
 
-  logic        clk;
-  logic        rst_n;
-  logic [14:0] address;
-  logic        psen_n;
-  logic [ 7:0] code;
-  logic        in_valid;
-  logic [ 7:0] in_data;
-  logic        in_credit;
-  logic        out_valid;
-  logic [ 7:0] out_data;
-  logic        out_credit;
-  logic        fail_safe;
-  logic        alarm;
+  logic       clk;
+  logic       rst_n;
+  logic       in_valid;
+  logic [7:0] in_data;
+  logic       out_valid;
+  logic [7:0] out_data;
+  logic       out_credit;
+  logic       fail_safe;
+  logic       alarm;
 
-  glint_code_store u_code_store (
-      .clk_i    (clk),
-      .address_i(address),
-      .psen_n_i (psen_n),
-      .code_o   (code)
-  );
-
-  glint_sender_bfm #(
-      .IN_CREDITS(IN_CREDITS)
-  ) u_sender (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .in_valid_o (in_valid),
-      .in_data_o  (in_data),
-      .in_credit_i(in_credit)
-  );
-
-  glint_solver #(
+  glint_solver_system #(
       .IN_CREDITS (IN_CREDITS),
       .OUT_CREDITS(OUT_CREDITS),
       .WDOG_CYCLES(WDOG_CYCLES)
-  ) u_solver (
+  ) u_system (
       .clk_i       (clk),
       .rst_ni      (rst_n),
-      .address_o   (address),
-      .psen_n_o    (psen_n),
-      .code_i      (code),
-      .in_valid_i  (in_valid),
-      .in_data_i   (in_data),
-      .in_credit_o (in_credit),
+      .in_valid_o  (in_valid),
+      .in_data_o   (in_data),
+      // The monitor is on the output channel; the input channel's credits
+      // pass between the solver and the sender inside.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_credit_o (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .out_valid_o (out_valid),
       .out_data_o  (out_data),
       .out_credit_i(out_credit),
@@ -192,17 +172,18 @@ module tb_glint_link_system
         flits_seen++;
       end
       push_expected = 1'b0;
-      if (u_solver.retire === 1'b1) begin
+      if (u_system.u_solver.retire === 1'b1) begin
         result = isa_model.step(info);
         if (result != STEP_RETIRED) begin
-          checks.report_error(
-              $sformatf(
-              "solver retired at %02h, the model could not: %s", u_solver.retire_pc, result.name()
-              ));
+          checks.report_error($sformatf(
+                              "solver retired at %02h, the model could not: %s",
+                              u_system.u_solver.retire_pc,
+                              result.name()
+                              ));
         end else begin
-          if (u_solver.retire_pc !== info.pc) begin
-            checks.report_mismatch("retire_pc", $sformatf("%02h", u_solver.retire_pc), $sformatf(
-                                   "%02h", info.pc));
+          if (u_system.u_solver.retire_pc !== info.pc) begin
+            checks.report_mismatch("retire_pc", $sformatf("%02h", u_system.u_solver.retire_pc),
+                                   $sformatf("%02h", info.pc));
           end
           if (info.pushed) begin
             push_expected = 1'b1;
@@ -258,8 +239,8 @@ module tb_glint_link_system
     forever begin
       @(posedge clk);
       #(DRIVE_DELAY + 1);
-      if (feed_on && rst_n === 1'b1 && u_sender.queued() < FEED_LOW_WATER) begin
-        u_sender.send(next_feed_byte());
+      if (feed_on && rst_n === 1'b1 && u_system.u_sender.queued() < FEED_LOW_WATER) begin
+        u_system.u_sender.send(next_feed_byte());
       end
     end
   end
@@ -299,9 +280,9 @@ module tb_glint_link_system
       #1;
     end
     prog = scan_program(8'($urandom));
-    u_code_store.load(prog.image);
+    u_system.u_code_store.load(prog.image);
     isa_model.load(prog);
-    u_sender.set_gaps(0, SENDER_GAP_MAX);
+    u_system.u_sender.set_gaps(0, SENDER_GAP_MAX);
     u_receiver.set_delays(1, 6);
     u_receiver.withhold(1'b0);
     u_receiver.withhold_random(30, 8);
@@ -385,7 +366,7 @@ module tb_glint_link_system
       waited++;
       quiet = (out_valid === 1'b1 || out_credit === 1'b1) ? 0 : quiet + 1;
     end
-    if (owed_q.size() != 0 || u_sender.queued() != 0) begin
+    if (owed_q.size() != 0 || u_system.u_sender.queued() != 0) begin
       checks.report_error("the program did not come to a stall with every credit home");
     end
     u_harness.mark();
@@ -517,9 +498,9 @@ module tb_glint_link_system
     skip_asked = 1'b0;
     feed_slot = 0;
     bytes_fed = 0;
-    u_sender.set_seed(seed);
+    u_system.u_sender.set_seed(seed);
     u_receiver.set_seed(seed);
-    u_code_store.set_seed(seed);
+    u_system.u_code_store.set_seed(seed);
     $display(
         "tb_glint_link_system: TEST=%s SEED=%0d IN_CREDITS=%0d OUT_CREDITS=%0d WDOG_CYCLES=%0d FRAME_FLITS=%0d SEQ_BITS=%0d FLIT_TIMEOUT_CYCLES=%0d CREDIT_TIMEOUT_CYCLES=%0d",
         test_name, seed, IN_CREDITS, OUT_CREDITS, WDOG_CYCLES, FRAME_FLITS, SEQ_BITS,
@@ -535,7 +516,8 @@ module tb_glint_link_system
     endcase
     u_harness.tick(2);
     if (pushes_predicted == 0) checks.report_error("no output flit predicted");
-    if (u_code_store.errors() != 0) checks.report_error("the code store flagged a bad fetch");
+    if (u_system.u_code_store.errors() != 0)
+      checks.report_error("the code store flagged a bad fetch");
     u_harness.finish_bench($sformatf(", %0d output flits predicted", pushes_predicted));
   end
 

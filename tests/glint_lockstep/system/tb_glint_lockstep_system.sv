@@ -379,76 +379,12 @@ module tb_glint_lockstep_system
   // instruction that does not touch R7 and so never stalls.
   int unsigned eligible_q[$];
 
-  // The route-locking scan of the solver's test plan: pop track, point and
-  // request bytes, evaluate two routes with ANL, ORL and XRL, push an aspect
-  // for each, count the scan, SJMP back.
+  // The route-locking scan of the solver's test plan (emit_route_scan), with
+  // its steady opcode addresses in eligible_q.
   function automatic glint_program route_scan();
     glint_program prog;
     prog = new();
-    eligible_q.delete();
-    prog.label("scan");
-    prog.mov_a_rn(7);  // track circuits, 1 = clear
-    prog.mov_rn_a(0);
-    eligible_q.push_back(prog.cursor);
-    prog.mov_a_rn(7);  // point detection, 1 = normal
-    prog.mov_rn_a(1);
-    eligible_q.push_back(prog.cursor);
-    prog.mov_a_rn(7);  // route requests
-    prog.mov_rn_a(2);
-    // Route 1: requested, tracks clear, points normal.
-    eligible_q.push_back(prog.cursor);
-    prog.mov_a_rn(0);
-    eligible_q.push_back(prog.cursor);
-    prog.anl_a_rn(1);
-    eligible_q.push_back(prog.cursor);
-    prog.anl_a_rn(2);
-    eligible_q.push_back(prog.cursor);
-    prog.mov_rn_a(3);
-    eligible_q.push_back(prog.cursor);
-    prog.jz("r1_stop");
-    prog.mov_a_imm(8'h47);
-    prog.orl_a_rn(3);
-    prog.sjmp("r1_send");
-    prog.label("r1_stop");
-    prog.mov_a_imm(8'h52);
-    prog.label("r1_send");
-    prog.mov_rn_a(7);
-    // Route 2: requested, tracks clear, points reverse.
-    prog.mov_a_imm(8'hFF);
-    eligible_q.push_back(prog.cursor);
-    prog.xrl_a_rn(1);
-    eligible_q.push_back(prog.cursor);
-    prog.anl_a_rn(0);
-    eligible_q.push_back(prog.cursor);
-    prog.anl_a_rn(2);
-    eligible_q.push_back(prog.cursor);
-    prog.swap_a();
-    eligible_q.push_back(prog.cursor);
-    prog.mov_rn_a(4);
-    eligible_q.push_back(prog.cursor);
-    prog.jz("r2_stop");
-    prog.clr_c();
-    prog.addc_a_rn(4);
-    prog.addc_a_imm(8'h01);
-    prog.mov_rn_a(7);
-    prog.sjmp("r2_done");
-    prog.label("r2_stop");
-    prog.setb_c();
-    prog.addc_a_imm(8'h00);
-    prog.xrl_a_rn(5);
-    prog.mov_rn_a(7);
-    prog.label("r2_done");
-    prog.mov_rn_a(5);
-    // Scan counter.
-    eligible_q.push_back(prog.cursor);
-    prog.mov_a_rn(6);
-    eligible_q.push_back(prog.cursor);
-    prog.addc_a_imm(8'h01);
-    eligible_q.push_back(prog.cursor);
-    prog.mov_rn_a(6);
-    eligible_q.push_back(prog.cursor);
-    prog.sjmp("scan");
-    prog.resolve();
+    eligible_q = emit_route_scan(prog);
     return prog;
   endfunction
 

@@ -45,9 +45,6 @@ module tb_glint_vital_system
   logic                   clk;
   // From the harness: the reset of solver, sender, driver and field.
   logic                   rst_n;
-  logic [           14:0] address;
-  logic                   psen_n;
-  logic [            7:0] code;
   logic                   in_valid;
   logic [            7:0] in_data;
   logic                   in_credit;
@@ -65,35 +62,15 @@ module tb_glint_vital_system
   // healthy_i is the solver's fail_safe_o inverted, as the integrator wires it.
   assign healthy = !fail_safe;
 
-  glint_code_store u_code_store (
-      .clk_i    (clk),
-      .address_i(address),
-      .psen_n_i (psen_n),
-      .code_o   (code)
-  );
-
-  glint_sender_bfm #(
-      .IN_CREDITS(IN_CREDITS)
-  ) u_sender (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .in_valid_o (in_valid),
-      .in_data_o  (in_data),
-      .in_credit_i(in_credit)
-  );
-
-  glint_solver #(
+  glint_solver_system #(
       .IN_CREDITS (IN_CREDITS),
       .OUT_CREDITS(OUT_CREDITS),
       .WDOG_CYCLES(WDOG_CYCLES)
-  ) u_solver (
+  ) u_system (
       .clk_i       (clk),
       .rst_ni      (rst_n),
-      .address_o   (address),
-      .psen_n_o    (psen_n),
-      .code_i      (code),
-      .in_valid_i  (in_valid),
-      .in_data_i   (in_data),
+      .in_valid_o  (in_valid),
+      .in_data_o   (in_data),
       .in_credit_o (in_credit),
       .out_valid_o (out_valid),
       .out_data_o  (out_data),
@@ -205,17 +182,18 @@ module tb_glint_vital_system
         last_out_cycle = monitor_cb.cycle;
       end
       push_expected = 1'b0;
-      if (u_solver.retire === 1'b1) begin
+      if (u_system.u_solver.retire === 1'b1) begin
         result = isa_model.step(info);
         if (result != STEP_RETIRED) begin
-          checks.report_error(
-              $sformatf(
-              "solver retired at %02h, the model could not: %s", u_solver.retire_pc, result.name()
-              ));
+          checks.report_error($sformatf(
+                              "solver retired at %02h, the model could not: %s",
+                              u_system.u_solver.retire_pc,
+                              result.name()
+                              ));
         end else begin
-          if (u_solver.retire_pc !== info.pc) begin
-            checks.report_mismatch("retire_pc", $sformatf("%02h", u_solver.retire_pc), $sformatf(
-                                   "%02h", info.pc));
+          if (u_system.u_solver.retire_pc !== info.pc) begin
+            checks.report_mismatch("retire_pc", $sformatf("%02h", u_system.u_solver.retire_pc),
+                                   $sformatf("%02h", info.pc));
           end
           if (info.pushed) begin
             push_expected = 1'b1;
@@ -261,12 +239,12 @@ module tb_glint_vital_system
   cp_sys_trip_illegal :
   cover property (@(posedge clk) disable iff (!rst_n)
       (!fail_safe && !u_harness.obs_stop_all) ##1
-      (fail_safe && u_solver.trip_cause == TRIP_ILLEGAL_OPCODE));
+      (fail_safe && u_system.u_solver.trip_cause == TRIP_ILLEGAL_OPCODE));
 
   cp_sys_trip_watchdog :
   cover property (@(posedge clk) disable iff (!rst_n)
       (!fail_safe && !u_harness.obs_stop_all) ##1
-      (fail_safe && u_solver.trip_cause == TRIP_WATCHDOG));
+      (fail_safe && u_system.u_solver.trip_cause == TRIP_WATCHDOG));
 
   cp_sys_stale :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -316,40 +294,11 @@ module tb_glint_vital_system
     forever begin
       @(posedge clk);
       #(DRIVE_DELAY + 1);
-      if (feed_on && rst_n === 1'b1 && u_sender.queued() < FEED_LOW_WATER) begin
-        u_sender.send(next_feed_byte());
+      if (feed_on && rst_n === 1'b1 && u_system.u_sender.queued() < FEED_LOW_WATER) begin
+        u_system.u_sender.send(next_feed_byte());
       end
     end
   end
-
-  // The scan: two status bytes and a request byte in, one command byte out.
-  function automatic glint_program scan_program();
-    glint_program prog;
-    prog = new();
-    prog.mov_a_imm(TRIP_BYTE);
-    prog.mov_rn_a(2);
-    prog.mov_a_imm(COMMAND_MASK);
-    prog.mov_rn_a(3);
-    prog.label("scan");
-    prog.mov_a_rn(7);  // track circuits, 1 = clear
-    prog.mov_rn_a(0);
-    prog.mov_a_rn(7);  // point detection, 1 = in position
-    prog.mov_rn_a(1);
-    prog.xrl_a_rn(2);  // the trip byte sends the scan to the illegal opcode
-    prog.jz("trap");
-    prog.mov_a_rn(0);
-    prog.anl_a_rn(1);  // tracks clear and points in position
-    prog.mov_rn_a(4);
-    prog.mov_a_rn(7);  // route requests
-    prog.orl_a_rn(4);
-    prog.xrl_a_rn(3);
-    prog.mov_rn_a(7);  // the command byte
-    prog.sjmp("scan");
-    prog.label("trap");
-    prog.raw(TB_ILLEGAL_FILL);
-    prog.resolve();
-    return prog;
-  endfunction
 
   // Called just after a clock edge: rst_ni falls inside this cycle, never on
   // an edge, for solver, driver, sender and field together.
@@ -375,11 +324,12 @@ module tb_glint_vital_system
   task automatic start_scan(input int unsigned hold = RESET_CYCLES);
     glint_program prog;
     begin_reset();
-    prog = scan_program();
-    u_code_store.load(prog.image);
+    prog = new();
+    emit_trip_scan(prog, TRIP_BYTE, COMMAND_MASK);
+    u_system.u_code_store.load(prog.image);
     isa_model.load(prog);
     u_harness.field_defaults();
-    u_sender.set_gaps(0, SENDER_GAP_MAX);
+    u_system.u_sender.set_gaps(0, SENDER_GAP_MAX);
     trip_asked = 1'b0;
     feed_on = 1'b1;
     end_reset(hold);
@@ -504,9 +454,10 @@ module tb_glint_vital_system
     wait_flits(scans, scans * 80);
     trip_asked = 1'b1;
     expect_stop_after_trip("sys_trip_illegal", 400);
-    if (u_solver.trip_cause !== TRIP_ILLEGAL_OPCODE) begin
+    if (u_system.u_solver.trip_cause !== TRIP_ILLEGAL_OPCODE) begin
       checks.report_error(
-          $sformatf("trip cause %s, expected the illegal opcode", u_solver.trip_cause.name()));
+          $sformatf(
+          "trip cause %s, expected the illegal opcode", u_system.u_solver.trip_cause.name()));
     end
     if (isa_model.step(info) != STEP_ILLEGAL || info.opcode != TB_ILLEGAL_FILL) begin
       checks.report_error($sformatf(
@@ -548,9 +499,9 @@ module tb_glint_vital_system
       u_harness.expect_number("drive_o at the watchdog trip", 32'(drive), 32'(0));
     end
     expect_stop_after_trip("sys_trip_watchdog", 4);
-    if (u_solver.trip_cause !== TRIP_WATCHDOG) begin
-      checks.report_error($sformatf(
-                          "trip cause %s, expected the watchdog", u_solver.trip_cause.name()));
+    if (u_system.u_solver.trip_cause !== TRIP_WATCHDOG) begin
+      checks.report_error(
+          $sformatf("trip cause %s, expected the watchdog", u_system.u_solver.trip_cause.name()));
     end
     if (isa_model.step(info) != STEP_WAIT_INPUT) begin
       checks.report_error($sformatf(
@@ -682,8 +633,8 @@ module tb_glint_vital_system
     feed_slot = 0;
     bytes_fed = 0;
     resets_in_scan = 0;
-    u_sender.set_seed(seed);
-    u_code_store.set_seed(seed);
+    u_system.u_sender.set_seed(seed);
+    u_system.u_code_store.set_seed(seed);
     $display(
         "tb_glint_vital_system: TEST=%s SEED=%0d IN_CREDITS=%0d OUT_CREDITS=%0d WDOG_CYCLES=%0d NUM_OUTPUTS=%0d HALF_PERIOD_CYCLES=%0d READBACK_CYCLES=%0d REFRESH_CYCLES=%0d",
         test_name, seed, IN_CREDITS, OUT_CREDITS, WDOG_CYCLES, NUM_OUTPUTS, HALF_PERIOD_CYCLES,
@@ -699,7 +650,8 @@ module tb_glint_vital_system
     endcase
     u_harness.tick(2);
     if (flits_seen == 0) checks.report_error("no command flit seen");
-    if (u_code_store.errors() != 0) checks.report_error("the code store flagged a bad fetch");
+    if (u_system.u_code_store.errors() != 0)
+      checks.report_error("the code store flagged a bad fetch");
     u_harness.finish_bench($sformatf(", %0d command flits", flits_seen));
   end
 
