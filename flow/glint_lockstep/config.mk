@@ -42,3 +42,7 @@ export PLACE_DENSITY = 0.6
 # The layout shares the build machine with other jobs; four cores are enough
 # for a block this size.
 export NUM_CORES = 4
+
+# The port buffers get a plain buffer: by default buffer_ports picks a delay
+# cell (clkdlybuf4s15_1), which costs up to 1 ns on a port into 50 fF.
+export BUFFER_PORTS_ARGS = -buffer_cell sky130_fd_sc_hd__buf_4
