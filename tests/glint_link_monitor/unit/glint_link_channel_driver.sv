@@ -216,6 +216,7 @@ module glint_link_channel_driver #(
       bit send;
       bit give;
       bit [7:0] data;
+      int unsigned hold_roll;
       // The state of the next cycle from the wires of this one.
       if (credit_o && held < CREDITS) begin
         void'(stamp_q.pop_front());
@@ -244,8 +245,16 @@ module glint_link_channel_driver #(
       if (sender_on && held > 0 && !send && gap_left != 0) gap_left--;
       // The receiver: the oldest credit once due and not withheld, and at
       // the latest in its flit's deadline cycle, which is still in time.
+      // Every draw is a statement of its own, never a term of a condition:
+      // the expression coverage of the simulator evaluates the terms of a
+      // logic expression again for its points, which would draw more with
+      // coverage on and give another stimulus on the same seed.
       if (hold_left == 0) begin
-        hold_now  = hold_percent != 0 && draw(0, 99) < hold_percent;
+        hold_now = 1'b0;
+        if (hold_percent != 0) begin
+          hold_roll = draw(0, 99);
+          hold_now  = hold_roll < hold_percent;
+        end
         hold_left = draw(1, hold_max);
       end
       hold_left--;

@@ -386,6 +386,7 @@ module tb_glint_link_monitor
     int unsigned second;
     int unsigned expected[$];
     bit [7:0] data;
+    bit [15:0] flits;
     u_harness.set_cycle_limit(2000 + 4 * FRAME_FLITS);
     restart();
     scenario_no_credit(cause, data);
@@ -397,14 +398,17 @@ module tb_glint_link_monitor
     u_harness.expect_read("no credit", LM_REG_FLAGS, 32'h01);
     u_harness.expect_read("no credit", LM_REG_ERR_NO_CREDIT, 32'h1);
     // the flits before it: the advance pairs and the burst
-    expect_capture("no credit", 5'b00001, cause,
-                   16'(((FRAME_FLITS > 1) ? CREDITS + 1 : 0) % FRAME_FLITS + CREDITS), data);
-    // H = 0 and a credit in the same cycle: the flit still has no credit
-    manual();
-    while (u_chan.held_next() != 0) begin
-      if (u_chan.held_next() != 0) step_force(1'b1, 1'b0);
-    end
+    flits = 16'(((FRAME_FLITS > 1) ? CREDITS + 1 : 0) % FRAME_FLITS + CREDITS);
+    expect_capture("no credit", 5'b00001, cause, flits, data);
+    // H = 0 and a credit in the same cycle: the flit still has no credit.
+    // The credits of the first part come home first, one a cycle: the
+    // clean pair's guard has kept the oldest outstanding flit's deadline
+    // ahead, so each is in time and none of them times out in this part,
+    // as they would with the receiver stopped and a short timeout.
     u_harness.mark();
+    manual();
+    fill_credits();
+    while (u_chan.held_next() != 0) step_force(1'b1, 1'b0);
     step_force(1'b1, 1'b1);
     second = u_harness.now();
     auto_clean();
@@ -412,9 +416,10 @@ module tb_glint_link_monitor
     expected.delete();
     expected.push_back(second);
     expect_single("no credit beside a credit", LM_NO_CREDIT, expected);
-    u_harness.expect_read("no credit", LM_REG_ERR_NO_CREDIT, 32'h2);
-    // the capture holds the first
-    u_harness.expect_read("no credit", LM_REG_CAPTURE_CYCLE, cause[31:0]);
+    u_harness.expect_read("no credit beside a credit", LM_REG_FLAGS, 32'h01);
+    u_harness.expect_read("no credit beside a credit", LM_REG_ERR_NO_CREDIT, 32'h2);
+    // the capture keeps the first
+    expect_capture("capture keeps the first", 5'b00001, cause, flits, data);
   endtask
 
   task automatic t_overflow();
@@ -1144,6 +1149,7 @@ module tb_glint_link_monitor
         for (int unsigned phase = 0; phase < NUM_PHASES; phase++) begin
           int unsigned cycles;
           int unsigned kind;
+          bit reset_now;
           cycles = $urandom_range(2000, 200) + ((phase % 4 == 0) ? 2 * (FTO + CTO) : 0);
           kind   = $urandom_range(3, 0);
           for (int unsigned index = 0; index < cycles; index++) begin
@@ -1164,7 +1170,10 @@ module tb_glint_link_monitor
                 end
               end
             endcase
-            if (chance(1) && chance(10)) begin
+            // one draw a statement, as in the channel driver
+            reset_now = chance(1);
+            if (reset_now) reset_now = chance(10);
+            if (reset_now) begin
               u_harness.pulse_reset($urandom_range(2, 1));
               u_chan.set_guard(1'b1);
             end else begin
