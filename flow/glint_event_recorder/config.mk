@@ -56,9 +56,27 @@ export FAST_LIB_FILES = $(SKY130HD_LIB)/sky130_fd_sc_hd__ff_n40C_1v95.lib $(call
 # 28,000 um2 after synthesis, with 90 pins on the die's edge.
 export DIE_AREA             = 0 0 1000 720
 export CORE_AREA            = 10 10 990 710
-export PLACE_DENSITY        = 0.5
-export MACRO_PLACE_HALO     = 20 20
+# The cells take a small part of the rows and gather where the macros' pins
+# are: between the macros and above them. At 0.5, with the macros 63 um
+# apart, the global router overflowed between them; with the macros further
+# apart (macro_place.tcl) the cells are also spread wider.
+export PLACE_DENSITY        = 0.4
 export POST_MACRO_PLACE_TCL = $(GLINT_ROOT)/flow/glint_event_recorder/macro_place.tcl
+# The keep-out around each macro, x and y in um, where the rows are cut
+# (tapcell.tcl; the platform's own tap script cuts them 2 um from the macro):
+# 12 um beside the sides holds the supply stripes and stubs of sram_power.tcl
+# (up to 11.5 um out) and the met3 escapes of the side pins, 10 um above and
+# below the escapes of the met4 pins on those edges.
+export MACRO_PLACE_HALO     = 12 10
+export TAPCELL_TCL          = $(GLINT_ROOT)/flow/glint_event_recorder/tapcell.tcl
+
+# The outputs are due 15 % of the period after the edge (3 ns), and the clock
+# tree over this die takes up to 1.8 ns of that at the slow corner. The
+# flow's timing repair stops at zero slack, and a routed layout came out only
+# +0.06 ns (setup, slow corner) and +0.006 ns (hold, fast corner) above it, so
+# the repair aims 50 ps beyond zero, for what the routed wires add.
+export SETUP_SLACK_MARGIN = 0.05
+export HOLD_SLACK_MARGIN  = 0.05
 
 # The platform's power grid with the macros' supply pins (vdd, gnd) joined;
 # the macros are fed from their sides after the grid is built.
