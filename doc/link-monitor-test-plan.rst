@@ -107,6 +107,8 @@ list                     build          parameters
                                         monitor FRAME_FLITS 8, SEQ_BITS 4, timeouts 4096
 ``link_monitor_system``  lmsys_short    solver 4, 2, 4096; monitor FRAME_FLITS 3, SEQ_BITS 3,
                                         FLIT_TIMEOUT_CYCLES 700, CREDIT_TIMEOUT_CYCLES 200
+``gate_link``            gate_link_rtl  the gate-level bench on the RTL, the defaults (see
+                                        Gate-level test)
 =======================  =============  ============================================================
 
 Runs: every unit test but the saturation tests on each build at seeds 1 and
@@ -310,3 +312,162 @@ cp_lms_overflow                         CREDIT_OVERFLOW on the solver's channel
 cp_lms_credit_timeout                   CREDIT_TIMEOUT on the solver's channel
 cp_lms_sequence                         SEQUENCE on a solver header
 ======================================  ===========================================================
+
+Gate-level test
+===============
+
+``tb_glint_link_monitor_gate`` (``tests/gate/``), for ``make gate
+BLOCK=glint_link_monitor``, at the default parameters (CREDITS 4,
+FRAME_FLITS 8, SEQ_BITS 4, both timeouts 4,096 cycles), the build that
+``make pnr`` lays out. Icarus cannot run the cycle model (class
+``glint_link_model`` of ``glint_link_model_pkg``), so the bench takes its
+stimulus and its expected outputs from vectors: ``glint_link_gate_vectors``
+(Verilator) runs the model over the scenario of the seed and writes one word
+per cycle with the channel and APB inputs applied in it and the four outputs
+the model expects in it; its Icarus twin of the same module name
+(``glint_link_gate_vectors_icarus.sv``) reads the file. The vectors are
+computed without simulation time, so their channel and APB master are the
+generator's own: a sender and receiver pair with random gaps, random credit
+delays and bursts of withholding, guarded like the unit bench's channel
+driver so that a clean pair stays inside both timeouts; and transfers of one
+setup and one access cycle as the master BFM makes them, back to back at
+random, with PADDR, PWRITE and PWDATA random while PSEL is low and PWDATA
+random on reads.
+
+The scenario, about 16,300 cycles a seed:
+
+- reset from time 0, held 3 to 6 cycles with every other input unknown (the
+  netlist starts from X); every register read after it;
+- 3,000 cycles of the clean pair with random reads, then its counters read:
+  no cause, FLAGS 0, FLIT_COUNT, FRAME_COUNT and CREDIT_COUNT equal to the
+  pair's own flits, headers and credits;
+- NO_CREDIT with its bit masked (MASK written with unused bits set): the
+  sender spends every credit and sends once more; flag, counter and capture
+  (kind, set, byte, cycle, flit number) read with no alarm; MASK opened,
+  ``alarm_o`` rises the cycle after the write's setup cycle; a W1C drops it;
+- CREDIT_OVERFLOW alone, then beside a flit: the alarm rises unmasked, the
+  capture keeps the first error;
+- one header of the clean pair skips numbers: one SEQUENCE, three frames
+  clean after it;
+- CLEAR of the counters and the capture (counters and capture 0, FLAGS and
+  CYCLE kept), W1C of every flag;
+- CREDITS flits with every credit withheld: the oldest one's credit comes
+  back in its deadline cycle itself (in time), the others each time out in
+  their own cycle; the stretch that begins with that credit ends with a flit
+  in its 4,096th cycle (no error); a capture clear alone;
+- CREDITS - 1 flits withheld and silence with one credit held: each credit
+  times out, and the last one's cycle is also the flit timeout's; a capture
+  clear whose setup cycle is that cycle leaves the capture holding it, kind
+  set both timeouts, kind FLIT_TIMEOUT;
+- bad accesses: unmapped reads and a write (48h, FCh, a random word above
+  44h), misaligned FLAGS, MASK and CLEAR, writes to ID, FLIT_COUNT and
+  CYCLE: PSLVERR, PRDATA 0, nothing changed;
+- a reset of monitor and channel mid-frame with flits outstanding and a
+  read in its access cycle, then 400 cycles of the clean pair.
+
+The vectors fail to build if the model disagrees with what the scenario
+computes from the specification: the answer of 114 transfers (register
+values typed in or counted from the pair's own wires, each CYCLE read the
+number of its setup cycle), every cause cycle and kind set (each timeout at
+s + 4,096 or its stretch's 4,096th cycle), every ``alarm_o`` edge, the
+credit in its deadline cycle and the flit one cycle short of the flit
+timeout, and the clean pair's withholding (the sender stalled at least 50
+cycles, due credits held at least 200).
+
+The bench applies each cycle's inputs 4 ns after the edge and compares every
+output at the falling edge, named port by port, from the first cycle of
+reset on: ``pready_o``, ``pslverr_o`` and ``alarm_o`` must be known in every
+cycle, ``prdata_o`` is named apart when it is unknown in an access cycle, and
+all four must equal the model's in every cycle. Without the model it checks
+the adapter's rules (``pready_o`` only in an access cycle, ``pslverr_o`` only
+with ``pready_o``) and that the reads answered, PSLVERR answers,
+``alarm_o`` rises and falls and resets it saw at the ports are the vectors'
+counts, none zero.
+
+=================  ====================================================================
+run                what
+=================  ====================================================================
+gate_link (RTL)    the regression build ``gate_link_rtl`` (``tests/cases/gate_link.list``,
+                   seeds 1 to 3): the RTL in Verilator, with its assertions, against
+                   the vectors of its seed; ``make gate`` runs it once per seed to write
+                   the vectors
+gate_link (gate)   ``make gate BLOCK=glint_link_monitor``: the synthesized
+                   (``GATE_NETLIST=.../1_2_yosys.v``) or the routed netlist in Icarus with
+                   the kit's cell models (``-DFUNCTIONAL``, unit delays), the same vectors
+=================  ====================================================================
+
+Weaknesses of the gate-level test: one build only, and unit delays, so no
+timing is measured; the netlist has no observation points, so the cause
+strobes, H and CYCLE are seen only through the registers and ``alarm_o``;
+counter saturation, the smallest and widest builds and resets at random
+points of a cycle stay with the unit tests; each entry of the outstanding
+queue is timed out only once or twice a seed, so a fault in the stamp of one
+entry shows only on the stamps that entry gets (a planted swap of two stamp
+bits of one entry failed seed 3 only).
+
+Mutants
+=======
+
+``make mutants`` runs the block's table of deliberate test bugs,
+``tests/mutants/glint_link_monitor.tsv``: 30 one-line RTL faults, each
+planted by ``tests/mutants/mutants.sh`` in its own copy of the sources
+(never in ``rtl/``) and run against the unit-bench test named for it, at
+every seed of that test's run lines on its build. A mutant is killed only by
+a failed check of that test (a bench check, an assertion or the cycle
+watchdog); a build error or a wall-clock time-out counts as an error, not a
+kill. The unmutated copy must pass the same tests.
+
+The lines were drawn once with ``shuf`` from the runner's fixed random
+source for this table (``mutants.sh draw``), over the candidate logic lines
+of the block's units (the package, the shared APB adapter, the credit model,
+the sequence checker, the flit timer, the counters and capture, the register
+file and the top; not the assertion macros): 15 data lines (the counters
+with their saturating step, the cycle counter and the flit number, the
+capture's byte, stamp and flit number, PRDATA and the register read mux, the
+sequence number received and expected) and 15 control lines (the credit
+model and its queue, the frame position, the flit timer, the error strobes,
+the capture's load, flags, mask and decode, the register map's offsets). On
+each line the fault is one a designer could make: a wrong register offset,
+an inverted condition, the stamp clock or the sequence number taken from
+the wrong bits, a frame one flit short, a queue pointer that does not wrap,
+a wrong reset value or a reset of the valid bit only, a W1C clear that wins
+over its cause, swapped operands, a counter clear that drops the event of
+its cycle, CYCLE read through a 16-bit counter word, reserved bits set, the
+error counters in reverse order, the captured byte taken with no flit.
+
+==========================  =====================================================
+result                      count
+==========================  =====================================================
+killed                      29 (14 control, 15 data)
+proved equivalent (eqy)     1 (m10, control)
+waived                      0
+survived                    0
+==========================  =====================================================
+
+Tests named: ``reset_values`` (8), ``no_credit`` (4), ``sequence`` (3),
+``clean_random`` (3), ``apb_access`` (2), ``credit_timeout`` (2, on
+lm_odd), ``clear_race`` (2), ``flit_timeout`` (1, on lm_min), ``random``
+(1), ``flit_rate`` (1), ``w1c_clear`` (1) and ``overflow`` (1); every other
+mutant on lm_default. No saturation test is named. Every mutant fails every
+seed of its test, and the unmutated copy passes every named test on its
+build. No new test was needed. The table ran in 6 minutes of wall clock
+with four job slots and the runner's shared compiler cache, on a machine
+shared with other builds.
+
+m10 inverts the generate condition that elaborates the credit unit's
+pointer-range assertion only where CREDITS is not a power of two: the
+fault drops the check from those builds and adds it, constant, to the
+others; no logic changes. eqy proves the monitor with and without it
+equivalent as Yosys reads it for synthesis, at lm_odd's parameters
+(``tests/mutants/glint_link_monitor_m10.eqy``, SAT induction).
+
+Six kills are stopped first by the RTL's own assertions, and the bench's
+model compare fails too when the run is let on past them
+(``+verilator+error+limit``): the queue tail that does not wrap at
+CREDITS 3 (m05, the pointer assertion), the frame position, the capture,
+the flit number and CYCLE reset to the wrong value (m06, m11, m19, m23,
+the reset assertions), and the error counters written in reverse order
+(m30, the counter step assertion). A capture output taken from the next
+capture (m12) shows only in a read whose setup cycle is the cycle the
+capture loads or clears, which the random host of ``random`` meets; CYCLE
+cut to 16 bits (m20) shows only after cycle FFFFh, in ``clean_random``.
