@@ -16,6 +16,19 @@ ELAB     := build/elab
 
 .PHONY: lint test elab coverage formal mutants pnr gate clean
 
+# The goals of CI run side by side when only they are asked for (make with
+# no goal too): make -j without a limit, since every recipe keeps a pool of
+# job slots of its own; coverage waits for test, whose data it reads. Each
+# goal's output comes in one piece. The proofs of formal (each against its
+# time-out), elab and coverage keep the CPU they need: test runs at the lowest
+# priority of the normal class, lint and mutants in the idle class, in the
+# time the others leave.
+ifeq ($(filter-out lint test elab coverage formal mutants,$(MAKECMDGOALS)),)
+MAKEFLAGS += -j --output-sync=target
+endif
+LOWER  := nice -n 19
+LOWEST := chrt --idle 0
+
 # Verilator -Wall and slang on every block and on every bench build of the
 # regression lists (<top> <list.f> [-G...]; a bench's list starts with the file
 # lists of the blocks it instantiates), side by side, one log each in
@@ -28,8 +41,8 @@ lint:
 	# check <name> <top> <list> [params] [--timing]: writes <name>.log and <name>.rc
 	check() {
 	  local name=$$1 top=$$2 list=$$3 params=$$4 timing=$${5:-}
-	  { verilator --lint-only --quiet -Wall $$timing $(VLT) -f $$list --top-module $$top $$params &&
-	    slang -Werror -q -f $$list --top $$top $$params; } >$(LINT)/$$name.log 2>&1
+	  { $(LOWEST) verilator --lint-only --quiet -Wall $$timing $(VLT) -f $$list --top-module $$top $$params &&
+	    $(LOWEST) slang -Werror -q -f $$list --top $$top $$params; } >$(LINT)/$$name.log 2>&1
 	  echo $$? >$(LINT)/$$name.rc
 	}
 	for block in $(BLOCKS); do
@@ -61,7 +74,7 @@ FAST_VFLAGS     := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OP
 SIM             := build/sim
 
 test:
-	REGRESS_SIM=$(SIM) REGRESS_VFLAGS="$(COVERAGE_VFLAGS) $(FAST_VFLAGS)" bash tests/regress.sh
+	REGRESS_SIM=$(SIM) REGRESS_VFLAGS="$(COVERAGE_VFLAGS) $(FAST_VFLAGS)" $(LOWER) bash tests/regress.sh
 
 # Every block's builds of lint/<top>.elab: each "elab <name> [-G P=V ...]"
 # must pass the checks of lint/elab.tcl, each "refuse <P> <V> [-G ...]" must be
@@ -150,7 +163,7 @@ formal:
 # in its own copy under build/mutants/ and run against the test that must
 # catch it.
 mutants:
-	bash tests/mutants/mutants.sh
+	$(LOWEST) bash tests/mutants/mutants.sh
 
 # Layout of one block with the stock OpenROAD flow, outside CI.
 PNR := build/pnr/$(BLOCK)

@@ -4,7 +4,10 @@
 # Usage: regress.sh [BUILD ...] limits the run to the named builds;
 # REGRESS_TESTS (a regex on test names), REGRESS_SIM (build folder) and
 # REGRESS_VFLAGS (extra Verilator flags, e.g. coverage) serve make coverage
-# and make mutants.
+# and make mutants; REGRESS_CCACHE is the compiler cache (build/ccache).
+# Builds and runs share one pool of job slots, with no wait between the
+# builds and the runs; logs/durations.txt has the seconds and the start of
+# every build and run.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 
@@ -18,6 +21,43 @@ slots=$(nproc)
 # only catches a simulator that hangs; the longest run (a refresh of 16,777,216
 # cycles at -O0) takes about four minutes.
 run_timeout=${REGRESS_TIMEOUT:-900}
+# Verilator 5.052's gate dedupe pass takes two minutes of the lockstep
+# benches' Verilation and changes no generated file of any build of the lists.
+vflags='--binary --timing --assert -j 0 --x-initial unique --x-assign unique -fno-dedup'
+
+# ccache keeps the objects of the runtime library, which every build compiles
+# alike, and of every model file a mutant leaves as it was. The cache lives
+# in the build folder, never in a home folder.
+if command -v ccache >/dev/null; then
+  cache=${REGRESS_CCACHE:-build/ccache}
+  mkdir -p "$cache"
+  CCACHE_DIR=$(cd "$cache" && pwd)
+  export CCACHE_DIR OBJCACHE=ccache
+else
+  echo "regress: ccache is not on PATH, every build compiles from scratch" >&2
+  export OBJCACHE=
+fi
+
+# Job slots: one token of make's jobserver per running build or run, so that
+# a build's compiler processes (Verilator's make joins the jobserver it finds
+# in MAKEFLAGS) and the runs share the machine. The jobserver is that of the
+# make -j that started this script, else a fifo of nproc tokens of its own.
+# A make recipe holds one slot, which the runner lends to its jobs while it
+# runs.
+jobserver=$(sed -n 's/.*--jobserver-auth=fifo:\([^ ]*\).*/\1/p' <<<"${MAKEFLAGS:-}")
+own_jobserver=0
+if [[ -n $jobserver && -p $jobserver ]]; then
+  lend=1
+else
+  own_jobserver=1
+  jobserver=$(mktemp -u "${TMPDIR:-/tmp}/regress_jobs.XXXXXX")
+  mkfifo -m 600 "$jobserver"
+  trap 'rm -f "$jobserver"' EXIT
+  lend=$slots
+  export MAKEFLAGS="-j$slots --jobserver-auth=fifo:$jobserver"
+fi
+exec {tokens}<>"$jobserver"
+for ((slot = 0; slot < lend; slot++)); do printf + >&"$tokens"; done
 
 declare -A top args
 builds=() runs=()
@@ -85,50 +125,43 @@ done
 
 rm -rf "$logs"
 mkdir -p "$logs"
+begun=$EPOCHREALTIME
 
-wait_for_slot() {
-  while (($(jobs -rp | wc -l) >= slots)); do wait -n; done
+# take_token: waits for a free slot; the token goes back when the job ends.
+take_token() {
+  read -r -N 1 -u "$tokens" token
+  token=${token:-+}
 }
 
-for name in "${builds[@]}"; do
-  wait_for_slot
+# Seconds from $1 to $2 (EPOCHREALTIME values; $2 defaults to now), for
+# logs/durations.txt: each job's duration and start.
+since() {
+  local end=${2:-$EPOCHREALTIME}
+  local micros=$((${end//[!0-9]/} - ${1//[!0-9]/}))
+  printf '%d.%01d' $((micros / 1000000)) $((micros / 100000 % 10))
+}
+
+start_build() {
+  local name=$1
   (
+    started=$EPOCHREALTIME
     rm -f "$sim/$name/V${top[$name]}"
     # args and extra_vflags hold plain words, split on purpose. Each bench's
     # file list starts with the file lists of the blocks it instantiates.
-    verilator --binary --timing --assert -j 0 --x-initial unique --x-assign unique \
-      --top-module "${top[$name]}" -Mdir "$sim/$name" lint/*.vlt \
+    verilator $vflags --top-module "${top[$name]}" -Mdir "$sim/$name" lint/*.vlt \
       $extra_vflags ${args[$name]} >"$logs/build_$name.log" 2>&1
-    echo $? >"$logs/build_$name.rc"
+    echo $? >"$logs/build_$name.rc.part"
+    echo "build $name $(since "$started") from $(since "$begun" "$started")" >>"$logs/durations.txt"
+    mv "$logs/build_$name.rc.part" "$logs/build_$name.rc"
+    printf %s "$token" >&"$tokens"
   ) &
-done
-wait
+}
 
-for name in "${builds[@]}"; do
-  if [[ $(cat "$logs/build_$name.rc") != 0 ]]; then
-    echo "FAIL        build $name  $logs/build_$name.log"
-    grep -m 5 -E '%Error|error:' "$logs/build_$name.log" | sed 's/^/    /'
-    failed=$((failed + 1))
-  fi
-done
-
-run_logs=()
-for entry in "${runs[@]}"; do
-  read -r where kind build test seed plusargs <<<"$entry"
-  log=$logs/$(printf '%03d' $((${#run_logs[@]} + 1)))_${build}_${test}_$seed.log
-  run_logs+=("$log")
-  if [[ -z ${top[$build]+set} ]]; then
-    echo "regress: $where names unknown build $build" >"$log"
-    echo fail >"$log.verdict"
-    continue
-  fi
-  wait_for_slot
+start_run() {
+  local log=${run_logs[$1]} where kind build test seed plusargs
+  read -r where kind build test seed plusargs <<<"${runs[$1]}"
   (
-    if [[ $(cat "$logs/build_$build.rc") != 0 ]]; then
-      echo "regress: build $build failed, see $logs/build_$build.log" >"$log"
-      echo fail >"$log.verdict"
-      exit
-    fi
+    started=$EPOCHREALTIME
     # A coverage build writes one data file per run, beside the run's log.
     coverage_file=
     if [[ $extra_vflags == *--coverage* ]]; then
@@ -148,10 +181,82 @@ for entry in "${runs[@]}"; do
     elif ! grep -q -E 'TEST FAILED|%Error|%Fatal' "$log"; then
       verdict=pass
     fi
+    echo "run ${log##*/} $(since "$started") from $(since "$begun" "$started")" >>"$logs/durations.txt"
     echo $verdict >"$log.verdict"
+    printf %s "$token" >&"$tokens"
   ) &
+}
+
+# The runs of each build wait in runs_of until the build has ended.
+run_logs=()
+declare -A runs_of=()
+for index in "${!runs[@]}"; do
+  read -r where kind build test seed plusargs <<<"${runs[$index]}"
+  log=$logs/$(printf '%03d' $((index + 1)))_${build}_${test}_$seed.log
+  run_logs+=("$log")
+  if [[ -z ${top[$build]+set} ]]; then
+    echo "regress: $where names unknown build $build" >"$log"
+    echo fail >"$log.verdict"
+  else
+    runs_of[$build]+=" $index"
+  fi
+done
+
+# collect: queues the runs of every build that has ended; a failed build
+# fails its runs.
+ready=() next_run=0
+declare -A building=()
+collect() {
+  local name index
+  for name in "${!building[@]}"; do
+    [[ -f $logs/build_$name.rc ]] || continue
+    unset "building[$name]"
+    for index in ${runs_of[$name]:-}; do
+      if [[ $(cat "$logs/build_$name.rc") == 0 ]]; then
+        ready+=("$index")
+      else
+        echo "regress: build $name failed, see $logs/build_$name.log" >"${run_logs[$index]}"
+        echo fail >"${run_logs[$index]}.verdict"
+      fi
+    done
+  done
+}
+
+# Every build starts before any run, in the order of the lists, so that the
+# runs of the last build can start as early as possible; the runs start in the
+# order their builds end.
+next_build=0
+while ((next_build < ${#builds[@]} || next_run < ${#ready[@]} || ${#building[@]})); do
+  collect
+  if ((next_build < ${#builds[@]} || next_run < ${#ready[@]})); then
+    take_token
+    collect
+    if ((next_build < ${#builds[@]})); then
+      building[${builds[next_build]}]=1
+      start_build "${builds[next_build]}"
+      next_build=$((next_build + 1))
+    else
+      start_run "${ready[next_run]}"
+      next_run=$((next_run + 1))
+    fi
+  elif ! wait -n && ! jobs -rp | grep -q .; then
+    # No job is left, yet a build never wrote its status: it was killed.
+    for name in "${!building[@]}"; do echo killed >"$logs/build_$name.rc"; done
+  fi
 done
 wait
+# The lent slot goes back to make.
+if ((!own_jobserver)); then
+  for ((slot = 0; slot < lend; slot++)); do read -r -N 1 -u "$tokens" token; done
+fi
+
+for name in "${builds[@]}"; do
+  if [[ $(cat "$logs/build_$name.rc") != 0 ]]; then
+    echo "FAIL        build $name  $logs/build_$name.log"
+    grep -m 5 -E '%Error|error:' "$logs/build_$name.log" | sed 's/^/    /'
+    failed=$((failed + 1))
+  fi
+done
 
 for index in "${!runs[@]}"; do
   read -r where kind build test seed plusargs <<<"${runs[$index]}"

@@ -1,13 +1,14 @@
 #!/usr/bin/env bash
 # make mutants: plants each one-line RTL fault of the tables tests/mutants/*.tsv
 # (one per block) in its own copy of the repository
-# (build/mutants/<table>/<id>/), runs the test named for it there,
-# MUTANTS_JOBS (nproc) at a time over all tables, and prints one verdict per
-# mutant; the unmutated copy (build/mutants/<table>/base/) must pass the same
-# tests. Arguments: the tables to run (default: all); "draw TABLE" redraws
-# that table's lines. A table names its units in a header line
-# "# units: <files>" and the lines that count as data in "# data: <awk regex>",
-# matched against "<file>:<line text>".
+# (build/mutants/<table>/<id>/), runs the test named for it there, and prints
+# one verdict per mutant; the unmutated copy (build/mutants/<table>/base/) must
+# pass the same tests. The builds and runs of all tables share MUTANTS_JOBS
+# (nproc) job slots, or those of the make -j that started the script.
+# Arguments: the tables to run (default: all); "draw TABLE" redraws that
+# table's lines. A table names its units in a header line "# units: <files>"
+# and the lines that count as data in "# data: <awk regex>", matched against
+# "<file>:<line text>".
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -17,10 +18,13 @@ slots=${MUTANTS_JOBS:-$(nproc)}
 minimum=30
 waiver_limit=2
 per_kind=15
-# Each mutant: one compiler process and one simulation at a time
-# (nproc, which sizes the runner's slots, obeys OMP_NUM_THREADS). -O0 builds
-# the benches about three times faster, and their runs are short.
+# A mutant's model: one Verilation thread, and the model's C++ in few files;
+# -O0 builds the benches about three times faster, and their runs are short.
 vflags='--build-jobs 1 --verilate-jobs 1 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0'
+# All copies share one compiler cache: a mutant's build compiles only the files
+# of the model that its fault changes (all of them if it changes the model's
+# declarations), once the unmutated copy's build of the bench has filled it.
+cache=$root/build/ccache
 
 # header <table> <key>: the value of the table's "# key: value" line.
 header() {
@@ -152,11 +156,13 @@ make_copy() {
 
 # Runs tests $3 of build $2 in copy $1, and prints its verdict: passed,
 # killed (a run failed by a check or a bench watchdog), or error. The logs
-# stay; the model build goes, since thirty of them fill gigabytes.
+# stay; the model build goes, since thirty of them fill gigabytes. The
+# runner works in the one job slot that its caller holds: a jobserver of one
+# token of its own (nproc obeys OMP_NUM_THREADS), one build or run at a time.
 run_tests() {
   local dir=$1 build=$2 tests=$3 sim=$1/sim/$2 log=$1/regress_$2.log status
-  (cd "$dir" && OMP_NUM_THREADS=1 REGRESS_SIM=sim/$build REGRESS_TESTS=$tests \
-    REGRESS_VFLAGS=$vflags bash tests/regress.sh "$build") >"$log" 2>&1
+  (cd "$dir" && MAKEFLAGS= OMP_NUM_THREADS=1 REGRESS_CCACHE=$cache REGRESS_SIM=sim/$build \
+    REGRESS_TESTS=$tests REGRESS_VFLAGS=$vflags bash tests/regress.sh "$build") >"$log" 2>&1
   status=$?
   rm -rf "${sim:?}/$build"
   if grep -q -E '^FAIL +(build|cannot parse)|no run line' "$log"; then
@@ -188,8 +194,40 @@ run_mutant() {
   fi
 }
 
-wait_for_slot() {
-  while (($(jobs -rp | wc -l) >= slots)); do wait -n; done
+# Job slots: every unmutated copy's tests, mutant and eqy proof holds one
+# token of a make jobserver while it runs. The jobserver is that of the
+# make -j that started this script, which lends its own slot while it runs,
+# else a fifo of MUTANTS_JOBS tokens made here.
+jobserver=$(sed -n 's/.*--jobserver-auth=fifo:\([^ ]*\).*/\1/p' <<<"${MAKEFLAGS:-}")
+if [[ -n $jobserver && -p $jobserver ]]; then
+  lend=1 own_jobserver=0
+else
+  jobserver=$(mktemp -u "${TMPDIR:-/tmp}/mutants_jobs.XXXXXX")
+  mkfifo -m 600 "$jobserver"
+  trap 'rm -f "$jobserver"' EXIT
+  lend=$slots own_jobserver=1
+fi
+exec {tokens}<>"$jobserver"
+for ((slot = 0; slot < lend; slot++)); do printf + >&"$tokens"; done
+
+# start <file> <command...>: runs the command in the background in a slot of
+# its own, its output to the file.
+start() {
+  local token
+  read -r -N 1 -u "$tokens" token
+  (
+    "${@:2}" >"$1"
+    printf %s "${token:-+}" >&"$tokens"
+  ) &
+}
+
+# True once the build of the unmutated copy that the mutant $1 runs on has
+# ended, or its tests without one, or if it needs none, so that the mutant's
+# own build finds the bench's unchanged objects in the cache.
+base_built() {
+  local id=$1 base=$work/${1%/*}/base
+  [[ ${row_expect[$id]} == equivalent || -f $base/sim/${row_build[$id]}/logs/build_${row_build[$id]}.rc ||
+    -s $base/verdict_${row_build[$id]} ]]
 }
 
 mkdir -p "$work"
@@ -199,15 +237,30 @@ if ((table_errors == 0)); then
   done
   for entry in "${!base_tests[@]}"; do
     stem=${entry%%/*} build=${entry#*/}
-    wait_for_slot
-    run_tests "$work/$stem/base" "$build" "${base_tests[$entry]}" >"$work/$stem/base/verdict_$build" &
+    start "$work/$stem/base/verdict_$build" run_tests "$work/$stem/base" "$build" "${base_tests[$entry]}"
   done
-  for id in "${keys[@]}"; do
-    wait_for_slot
-    mkdir -p "$work/${id%/*}"
-    run_mutant "$id" >"$work/$id.verdict" &
+  # The mutants start in table order as their bases' builds end; the
+  # equivalent ones need no build.
+  waiting=("${keys[@]}")
+  while ((${#waiting[@]})); do
+    still=()
+    for id in "${waiting[@]}"; do
+      if base_built "$id"; then
+        mkdir -p "$work/${id%/*}"
+        start "$work/$id.verdict" run_mutant "$id"
+      else
+        still+=("$id")
+      fi
+    done
+    # None could start: a base is still building.
+    ((${#still[@]} < ${#waiting[@]})) || sleep 1
+    waiting=("${still[@]}")
   done
   wait
+fi
+# The lent slot goes back to make.
+if ((!own_jobserver)); then
+  for ((slot = 0; slot < lend; slot++)); do read -r -N 1 -u "$tokens" token; done
 fi
 
 killed=0 survived=0 equivalent=0 waived=0
