@@ -51,51 +51,51 @@ module glint_link_monitor_checker #(
     localparam int unsigned IDLE_W                = $clog2(FLIT_TIMEOUT_CYCLES),
     localparam int unsigned POSITION_W            = (FRAME_FLITS < 2) ? 1 : $clog2(FRAME_FLITS)
 ) (
-    input logic                              clk_i,
-    input logic                              rst_ni,
+    input logic                               clk_i,
+    input logic                               rst_ni,
     // Ports of glint_link_monitor (its outputs arrive here as inputs); of
     // PWDATA the bits that the writable registers hold.
-    input logic                              ch_valid_i,
-    input logic [           7:0]             ch_data_i,
-    input logic                              ch_credit_i,
-    input logic                              psel_i,
-    input logic                              penable_i,
-    input logic                              pwrite_i,
-    input logic [           7:0]             paddr_i,
-    input logic [           4:0]             pwdata_i,
-    input logic [          31:0]             prdata_i,
-    input logic                              pready_i,
-    input logic                              pslverr_i,
-    input logic                              alarm_i,
+    input logic                               ch_valid_i,
+    input logic [           7:0]              ch_data_i,
+    input logic                               ch_credit_i,
+    input logic                               psel_i,
+    input logic                               penable_i,
+    input logic                               pwrite_i,
+    input logic [           7:0]              paddr_i,
+    input logic [           4:0]              pwdata_i,
+    input logic [          31:0]              prdata_i,
+    input logic                               pready_i,
+    input logic                               pslverr_i,
+    input logic                               alarm_i,
     // Observation points of the specification: H, the cause strobes, CYCLE.
-    input logic [    HELD_W-1:0]             credits_i,
-    input logic [           4:0]             error_strobes_i,
-    input logic [          31:0]             cycle_i,
+    input logic [    HELD_W-1:0]              credits_i,
+    input logic [           4:0]              error_strobes_i,
+    input logic [          31:0]              cycle_i,
     // Unit state, for the induction only: the outstanding queue, the frame
     // and sequence state, the flit timer, the flit number, the counters, the
     // capture, FLAGS and MASK.
-    input logic [   INDEX_W-1:0]             queue_tail_i,
-    input logic [   INDEX_W-1:0]             queue_expiry_i,
-    input logic [    HELD_W-1:0]             queue_armed_i,
+    input logic [   INDEX_W-1:0]              queue_tail_i,
+    input logic [   INDEX_W-1:0]              queue_expiry_i,
+    input logic [    HELD_W-1:0]              queue_armed_i,
     input logic [   CREDITS-1:0][STAMP_W-1:0] queue_stamps_i,
-    input logic [POSITION_W-1:0]             frame_position_i,
-    input logic                              header_seen_i,
-    input logic [  SEQ_BITS-1:0]             expected_sequence_i,
-    input logic [    IDLE_W-1:0]             idle_count_i,
-    input logic                              idle_fired_i,
-    input logic [          15:0]             flit_number_i,
-    input logic [          15:0]             flit_count_i,
-    input logic [          15:0]             frame_count_i,
-    input logic [          15:0]             credit_count_i,
-    input logic [           4:0][     15:0]  error_counts_i,
-    input logic                              capture_valid_i,
-    input logic [           4:0]             capture_kinds_i,
-    input logic [           2:0]             capture_kind_i,
-    input logic [          31:0]             capture_stamp_i,
-    input logic [          15:0]             capture_flit_i,
-    input logic [           7:0]             capture_data_i,
-    input logic [           4:0]             flags_i,
-    input logic [           4:0]             mask_i
+    input logic [POSITION_W-1:0]              frame_position_i,
+    input logic                               header_seen_i,
+    input logic [  SEQ_BITS-1:0]              expected_sequence_i,
+    input logic [    IDLE_W-1:0]              idle_count_i,
+    input logic                               idle_fired_i,
+    input logic [          15:0]              flit_number_i,
+    input logic [          15:0]              flit_count_i,
+    input logic [          15:0]              frame_count_i,
+    input logic [          15:0]              credit_count_i,
+    input logic [           4:0][       15:0] error_counts_i,
+    input logic                               capture_valid_i,
+    input logic [           4:0]              capture_kinds_i,
+    input logic [           2:0]              capture_kind_i,
+    input logic [          31:0]              capture_stamp_i,
+    input logic [          15:0]              capture_flit_i,
+    input logic [           7:0]              capture_data_i,
+    input logic [           4:0]              flags_i,
+    input logic [           4:0]              mask_i
 );
 
   // ---------------------------------------------------------------------------
@@ -197,9 +197,7 @@ module glint_link_monitor_checker #(
   localparam address_t REG_LAST = REG_CYCLE;
   localparam word_t ID_VALUE = 32'h4C4D_0100;
   // [4:0] CREDITS, [11:8] SEQ_BITS, [22:16] FRAME_FLITS.
-  localparam word_t CONFIG_VALUE = {
-    9'h000, 7'(FRAME_FLITS), 4'h0, 4'(SEQ_BITS), 3'h0, 5'(CREDITS)
-  };
+  localparam word_t CONFIG_VALUE = {9'h000, 7'(FRAME_FLITS), 4'h0, 4'(SEQ_BITS), 3'h0, 5'(CREDITS)};
   localparam int unsigned CLEAR_COUNTERS_BIT = 0;
   localparam int unsigned CLEAR_CAPTURE_BIT = 1;
 
@@ -258,13 +256,13 @@ module glint_link_monitor_checker #(
   logic  cause_no_credit;
   logic  cause_overflow;
 
-  assign has_credit      = (held_q != HELD_NONE);
-  assign all_held        = (held_q == HELD_FULL);
-  assign spec_taken      = ch_valid_i && has_credit;
-  assign spec_returned   = ch_credit_i && !all_held;
+  assign has_credit = (held_q != HELD_NONE);
+  assign all_held = (held_q == HELD_FULL);
+  assign spec_taken = ch_valid_i && has_credit;
+  assign spec_returned = ch_credit_i && !all_held;
   assign cause_no_credit = ch_valid_i && !has_credit;
-  assign cause_overflow  = ch_credit_i && all_held;
-  assign outstanding     = HELD_FULL - held_q;
+  assign cause_overflow = ch_credit_i && all_held;
+  assign outstanding = HELD_FULL - held_q;
   assign held_d          = held_q - (spec_taken ? HELD_ONE : HELD_NONE) +
       (spec_returned ? HELD_ONE : HELD_NONE);
 
@@ -292,24 +290,23 @@ module glint_link_monitor_checker #(
 
   // How many steps a slot lies after the head.
   function automatic ring_t ring_distance(input index_t head, input int unsigned slot);
-    return (slot >= 32'(head)) ? ring_t'(slot - 32'(head)) :
-        ring_t'(slot + CREDITS - 32'(head));
+    return (slot >= 32'(head)) ? ring_t'(slot - 32'(head)) : ring_t'(slot + CREDITS - 32'(head));
   endfunction
 
-  index_t                   head_q;
-  index_t                   head_d;
-  ages_t                    age_q;
-  ages_t                    age_d;
-  ring_t  [CREDITS-1:0]     slot_distance;
-  logic   [CREDITS-1:0]     slot_live;
-  logic   [CREDITS-1:0]     slot_armed;
-  logic   [CREDITS-1:0]     slot_leaves;
-  age_t                     head_age;
-  logic                     cause_credit_timeout;
-  held_t                    timed_out_q;
-  held_t                    timed_out_d;
-  held_t                    model_armed;
-  logic                     queue_consistent;
+  index_t               head_q;
+  index_t               head_d;
+  ages_t                age_q;
+  ages_t                age_d;
+  ring_t  [CREDITS-1:0] slot_distance;
+  logic   [CREDITS-1:0] slot_live;
+  logic   [CREDITS-1:0] slot_armed;
+  logic   [CREDITS-1:0] slot_leaves;
+  age_t                 head_age;
+  logic                 cause_credit_timeout;
+  held_t                timed_out_q;
+  held_t                timed_out_d;
+  held_t                model_armed;
+  logic                 queue_consistent;
 
   always_comb begin
     cause_credit_timeout = 1'b0;
@@ -413,7 +410,7 @@ module glint_link_monitor_checker #(
   logic spec_idle;
   logic cause_flit_timeout;
 
-  assign spec_idle          = has_credit && !ch_valid_i;
+  assign spec_idle = has_credit && !ch_valid_i;
   assign cause_flit_timeout = spec_idle && (idle_run_q == RUN_CAUSE);
   assign idle_run_d         = !spec_idle ? RUN_ZERO :
       ((idle_run_q == RUN_LIMIT) ? RUN_LIMIT : idle_run_q + RUN_ONE);
@@ -488,7 +485,7 @@ module glint_link_monitor_checker #(
 
   // A new event wins over a clear in the same cycle.
   assign flags_d = (flags_q & ~spec_w1c) | spec_causes;
-  assign mask_d  = mask_write ? pwdata_i : mask_q;
+  assign mask_d = mask_write ? pwdata_i : mask_q;
 
   assign count_events = {spec_causes, ch_credit_i, spec_header, ch_valid_i};
 
@@ -687,51 +684,51 @@ module glint_link_monitor_checker #(
       prdata_prev_q         <= WORD_ZERO;
       at_max_prev_q         <= '0;
     end else begin
-      held_q                <= held_d;
-      head_q                <= head_d;
-      timed_out_q           <= timed_out_d;
-      age_q                 <= age_d;
-      position_q            <= position_d;
-      header_seen_q         <= header_seen_q || spec_header;
-      expected_q            <= spec_header ? received + SEQUENCE_ONE : expected_q;
-      idle_run_q            <= idle_run_d;
-      flags_q               <= flags_d;
-      mask_q                <= mask_d;
-      cycle_q               <= cycle_q + CYCLE_ONE;
-      flit_number_q         <= ch_valid_i ? flit_number_q + COUNT_ONE : flit_number_q;
-      count_q               <= count_d;
-      capture_q             <= capture_d;
-      no_flit_q             <= no_flit_q && !ch_valid_i;
-      since_reset_q         <= (since_reset_q == RUN_LIMIT) ? RUN_LIMIT : since_reset_q + RUN_ONE;
+      held_q <= held_d;
+      head_q <= head_d;
+      timed_out_q <= timed_out_d;
+      age_q <= age_d;
+      position_q <= position_d;
+      header_seen_q <= header_seen_q || spec_header;
+      expected_q <= spec_header ? received + SEQUENCE_ONE : expected_q;
+      idle_run_q <= idle_run_d;
+      flags_q <= flags_d;
+      mask_q <= mask_d;
+      cycle_q <= cycle_q + CYCLE_ONE;
+      flit_number_q <= ch_valid_i ? flit_number_q + COUNT_ONE : flit_number_q;
+      count_q <= count_d;
+      capture_q <= capture_d;
+      no_flit_q <= no_flit_q && !ch_valid_i;
+      since_reset_q <= (since_reset_q == RUN_LIMIT) ? RUN_LIMIT : since_reset_q + RUN_ONE;
       // The first flit after reset is always taken (H = CREDITS); a credit
       // in its own cycle finds H = CREDITS and takes nothing off.
-      first_waiting_q       <= no_flit_q ? ch_valid_i : (first_waiting_q && !ch_credit_i);
+      first_waiting_q <= no_flit_q ? ch_valid_i : (first_waiting_q && !ch_credit_i);
       first_age_q           <= no_flit_q ? AGE_ONE :
           ((first_age_q == AGE_TIMED_OUT) ? AGE_TIMED_OUT : first_age_q + AGE_ONE);
-      live_prev_q           <= 1'b1;
-      credits_next_prev_q   <= credits_next_seen;
-      causes_prev_q         <= spec_causes;
-      flags_prev_q          <= flags_i;
-      mask_prev_q           <= mask_i;
-      w1c_prev_q            <= spec_w1c;
-      quiet_prev_q          <= !write_accepted;
-      clear_result_prev_q   <= clear_result;
+      live_prev_q <= 1'b1;
+      credits_next_prev_q <= credits_next_seen;
+      causes_prev_q <= spec_causes;
+      flags_prev_q <= flags_i;
+      mask_prev_q <= mask_i;
+      w1c_prev_q <= spec_w1c;
+      quiet_prev_q <= !write_accepted;
+      clear_result_prev_q <= clear_result;
       clear_counters_prev_q <= spec_clear_counters;
-      counts_next_prev_q    <= counts_next_seen;
-      capture_prev_q        <= capture_seen;
-      capture_new_prev_q    <= capture_new;
-      capture_quiet_prev_q  <= capture_next_quiet;
-      capture_load_prev_q   <= capture_load;
-      clear_capture_prev_q  <= spec_clear_capture;
-      any_cause_prev_q      <= any_cause;
-      cycle_prev_q          <= cycle_i;
-      flit_number_prev_q    <= flit_number_i;
-      valid_prev_q          <= ch_valid_i;
-      setup_prev_q          <= setup;
-      error_prev_q          <= setup && spec_error;
-      answer_prev_q         <= read_answer;
-      prdata_prev_q         <= prdata_i;
-      at_max_prev_q         <= at_max_seen;
+      counts_next_prev_q <= counts_next_seen;
+      capture_prev_q <= capture_seen;
+      capture_new_prev_q <= capture_new;
+      capture_quiet_prev_q <= capture_next_quiet;
+      capture_load_prev_q <= capture_load;
+      clear_capture_prev_q <= spec_clear_capture;
+      any_cause_prev_q <= any_cause;
+      cycle_prev_q <= cycle_i;
+      flit_number_prev_q <= flit_number_i;
+      valid_prev_q <= ch_valid_i;
+      setup_prev_q <= setup;
+      error_prev_q <= setup && spec_error;
+      answer_prev_q <= read_answer;
+      prdata_prev_q <= prdata_i;
+      at_max_prev_q <= at_max_seen;
     end
   end
 
@@ -755,8 +752,9 @@ module glint_link_monitor_checker #(
       (idle_run_q == since_reset_q) && !first_waiting_q)) && (!first_waiting_q ||
       ((outstanding != HELD_NONE) && (head_age == first_age_q)));
   assign capture_consistent = capture_q.valid ?
-      ((capture_q.kinds != NO_CHECKS) && (capture_q.kind == lowest_kind(capture_q.kinds))) :
-      (capture_q == CAPTURE_NONE);
+      ((capture_q.kinds != NO_CHECKS) && (capture_q.kind == lowest_kind(
+      capture_q.kinds
+  ))) : (capture_q == CAPTURE_NONE);
 
   `GLINT_PROVE(prove_model_queue, queue_consistent)
   `GLINT_ASSERT(sva_model_queue, 1'b1 |-> queue_consistent)
@@ -851,13 +849,15 @@ module glint_link_monitor_checker #(
 
   `GLINT_PROVE(prove_credit_no_credit,
                error_strobes_i[BIT_NO_CREDIT] == (ch_valid_i && (credits_i == HELD_NONE)))
-  `GLINT_ASSERT(sva_credit_no_credit,
-                1'b1 |-> (error_strobes_i[BIT_NO_CREDIT] == (ch_valid_i && (credits_i == HELD_NONE))))
+  `GLINT_ASSERT(
+      sva_credit_no_credit,
+      1'b1 |-> (error_strobes_i[BIT_NO_CREDIT] == (ch_valid_i && (credits_i == HELD_NONE))))
 
   `GLINT_PROVE(prove_credit_overflow,
                error_strobes_i[BIT_OVERFLOW] == (ch_credit_i && (credits_i == HELD_FULL)))
-  `GLINT_ASSERT(sva_credit_overflow,
-                1'b1 |-> (error_strobes_i[BIT_OVERFLOW] == (ch_credit_i && (credits_i == HELD_FULL))))
+  `GLINT_ASSERT(
+      sva_credit_overflow,
+      1'b1 |-> (error_strobes_i[BIT_OVERFLOW] == (ch_credit_i && (credits_i == HELD_FULL))))
 
   // ---------------------------------------------------------------------------
   // 2. Sequence: the strobe exactly on a header, after the first one since
@@ -890,7 +890,8 @@ module glint_link_monitor_checker #(
   assign first_due = first_waiting_q && (32'(first_age_q) <= 32'(AGE_DEADLINE));
 
   `GLINT_PROVE(prove_timeout_flit, error_strobes_i[BIT_FLIT_TIMEOUT] == cause_flit_timeout)
-  `GLINT_ASSERT(sva_timeout_flit, 1'b1 |-> (error_strobes_i[BIT_FLIT_TIMEOUT] == cause_flit_timeout))
+  `GLINT_ASSERT(sva_timeout_flit,
+                1'b1 |-> (error_strobes_i[BIT_FLIT_TIMEOUT] == cause_flit_timeout))
 
   `GLINT_PROVE(prove_timeout_credit, error_strobes_i[BIT_CREDIT_TIMEOUT] == cause_credit_timeout)
   `GLINT_ASSERT(sva_timeout_credit,
@@ -927,12 +928,12 @@ module glint_link_monitor_checker #(
 
   `GLINT_PROVE(prove_flags_fall_by_w1c,
                (flags_prev_q & ~flags_i & ~(w1c_prev_q & ~causes_prev_q)) == NO_CHECKS)
-  `GLINT_ASSERT(sva_flags_fall_by_w1c, 1'b1 |=> (($past(flags_i) & ~flags_i & ~($past(spec_w1c) & ~$past
-                                       (spec_causes))) == NO_CHECKS))
+  `GLINT_ASSERT(sva_flags_fall_by_w1c, 1'b1 |=> (($past(flags_i) & ~flags_i & ~($past(spec_w1c)
+                                       & ~$past(spec_causes))) == NO_CHECKS))
 
   `GLINT_PROVE(prove_flags_w1c_clears, (flags_i & w1c_prev_q & ~causes_prev_q) == NO_CHECKS)
-  `GLINT_ASSERT(sva_flags_w1c_clears, (spec_w1c != NO_CHECKS) |=> ((flags_i & $past(spec_w1c & ~spec_causes)
-                                      ) == NO_CHECKS))
+  `GLINT_ASSERT(sva_flags_w1c_clears, (spec_w1c != NO_CHECKS) |=> ((flags_i & $past
+                                      (spec_w1c & ~spec_causes)) == NO_CHECKS))
 
   `GLINT_PROVE(prove_flags_alarm, alarm_i == ((flags_q & mask_q) != NO_CHECKS))
   `GLINT_ASSERT(sva_flags_alarm, 1'b1 |-> (alarm_i == ((flags_q & mask_q) != NO_CHECKS)))
@@ -957,21 +958,25 @@ module glint_link_monitor_checker #(
   `GLINT_PROVE(prove_count_step, clear_counters_prev_q || (counts_seen == counts_next_prev_q))
   `GLINT_ASSERT(sva_count_step, !spec_clear_counters |=> (counts_seen == $past(counts_next_seen)))
 
-  `GLINT_PROVE(prove_count_saturate, clear_counters_prev_q || ((at_max_prev_q & ~at_max_seen) == '0))
-  `GLINT_ASSERT(sva_count_saturate, !spec_clear_counters |=> (($past(at_max_seen) & ~at_max_seen) == '0))
+  `GLINT_PROVE(prove_count_saturate,
+               clear_counters_prev_q || ((at_max_prev_q & ~at_max_seen) == '0))
+  `GLINT_ASSERT(sva_count_saturate, !spec_clear_counters |=> (($past(at_max_seen)
+                                    & ~at_max_seen) == '0))
 
   `GLINT_PROVE(prove_count_clear, !clear_counters_prev_q || (counts_seen == clear_result_prev_q))
   `GLINT_ASSERT(sva_count_clear, spec_clear_counters |=> (counts_seen == $past(clear_result)))
 
-  `GLINT_PROVE(prove_count_time_start, live_prev_q || ((cycle_i == WORD_ZERO) && (flit_number_i == COUNT_ZERO)))
-  `GLINT_ASSERT(sva_count_time_start, !$past(rst_ni) |-> ((cycle_i == WORD_ZERO) && (flit_number_i == COUNT_ZERO)))
+  `GLINT_PROVE(prove_count_time_start,
+               live_prev_q || ((cycle_i == WORD_ZERO) && (flit_number_i == COUNT_ZERO)))
+  `GLINT_ASSERT(sva_count_time_start,
+                !$past(rst_ni) |-> ((cycle_i == WORD_ZERO) && (flit_number_i == COUNT_ZERO)))
 
   `GLINT_PROVE(
       prove_count_time_step,
       !live_prev_q || ((cycle_i == cycle_prev_q + CYCLE_ONE) && (flit_number_i == flit_number_prev_q + (valid_prev_q ? COUNT_ONE : COUNT_ZERO))))
-  `GLINT_ASSERT(
-      sva_count_time_step,
-      1'b1 |=> ((cycle_i == $past(cycle_i) + CYCLE_ONE) && (flit_number_i == $past(flit_number_i) + ($past(ch_valid_i) ? COUNT_ONE : COUNT_ZERO))))
+  `GLINT_ASSERT(sva_count_time_step, 1'b1 |=> ((cycle_i == $past(cycle_i)
+                                     + CYCLE_ONE) && (flit_number_i == $past(flit_number_i)
+                                     + ($past(ch_valid_i) ? COUNT_ONE : COUNT_ZERO))))
 
   // ---------------------------------------------------------------------------
   // 6. First-error capture: loaded in the first cause cycle after reset or a
@@ -986,18 +991,22 @@ module glint_link_monitor_checker #(
 
   `GLINT_PROVE(prove_capture_hold,
                !(capture_prev_q.valid && !clear_capture_prev_q) || (capture_seen == capture_prev_q))
-  `GLINT_ASSERT(sva_capture_hold, (capture_seen.valid && !spec_clear_capture) |=> $stable(capture_seen))
+  `GLINT_ASSERT(sva_capture_hold, (capture_seen.valid && !spec_clear_capture) |=> $stable
+                                  (capture_seen))
 
   `GLINT_PROVE(prove_capture_clear_idle,
                !(clear_capture_prev_q && !any_cause_prev_q) || (capture_seen == CAPTURE_NONE))
-  `GLINT_ASSERT(sva_capture_clear_idle, (spec_clear_capture && !any_cause) |=> (capture_seen == CAPTURE_NONE))
+  `GLINT_ASSERT(sva_capture_clear_idle,
+                (spec_clear_capture && !any_cause) |=> (capture_seen == CAPTURE_NONE))
 
   `GLINT_PROVE(
       prove_capture_kind,
-      capture_seen.valid ? ((capture_seen.kinds != NO_CHECKS) && (capture_seen.kind == lowest_kind(capture_seen.kinds))) : (capture_seen == CAPTURE_NONE))
+      capture_seen.valid ? ((capture_seen.kinds != NO_CHECKS) && (capture_seen.kind == lowest_kind(
+      capture_seen.kinds))) : (capture_seen == CAPTURE_NONE))
   `GLINT_ASSERT(
       sva_capture_kind,
-      1'b1 |-> (capture_seen.valid ? ((capture_seen.kinds != NO_CHECKS) && (capture_seen.kind == lowest_kind(capture_seen.kinds))) : (capture_seen == CAPTURE_NONE)))
+      1'b1 |-> (capture_seen.valid ? ((capture_seen.kinds != NO_CHECKS) && (capture_seen.kind == lowest_kind(
+      capture_seen.kinds))) : (capture_seen == CAPTURE_NONE)))
 
   // ---------------------------------------------------------------------------
   // 7. APB: PREADY exactly in the cycle after a setup cycle; PSLVERR there
@@ -1012,7 +1021,8 @@ module glint_link_monitor_checker #(
   `GLINT_ASSERT(sva_apb_pready, 1'b1 |=> (pready_i == $past(setup)))
 
   `GLINT_PROVE(prove_apb_pslverr, (pslverr_i == error_prev_q) && (!pslverr_i || pready_i))
-  `GLINT_ASSERT(sva_apb_pslverr, 1'b1 |=> ((pslverr_i == $past(setup && spec_error)) && (!pslverr_i || pready_i)))
+  `GLINT_ASSERT(sva_apb_pslverr, 1'b1 |=> ((pslverr_i == $past(setup && spec_error)
+                                 ) && (!pslverr_i || pready_i)))
 
   `GLINT_PROVE(prove_apb_prdata_load, !setup_prev_q || (prdata_i == answer_prev_q))
   `GLINT_ASSERT(sva_apb_prdata_load, setup |=> (prdata_i == $past(read_answer)))
@@ -1023,9 +1033,10 @@ module glint_link_monitor_checker #(
   `GLINT_PROVE(
       prove_apb_no_write_no_change,
       !quiet_prev_q || ((flags_i == (flags_prev_q | causes_prev_q)) && (mask_i == mask_prev_q) && (counts_seen == counts_next_prev_q) && (capture_seen == capture_quiet_prev_q)))
-  `GLINT_ASSERT(
-      sva_apb_no_write_no_change,
-      !write_accepted |=> ((flags_i == $past(flags_i | spec_causes)) && (mask_i == $past(mask_i)) && (counts_seen == $past(counts_next_seen)) && (capture_seen == $past(capture_next_quiet))))
+  `GLINT_ASSERT(sva_apb_no_write_no_change, !write_accepted |=> ((flags_i == $past
+                                            (flags_i | spec_causes)) && (mask_i == $past(mask_i)
+                                            ) && (counts_seen == $past(counts_next_seen)
+                                            ) && (capture_seen == $past(capture_next_quiet))))
 
   `GLINT_PROVE_ALWAYS(prove_apb_reset_values,
                       rst_ni || (!pready_i && !pslverr_i && (prdata_i == WORD_ZERO) && !alarm_i))
@@ -1089,8 +1100,7 @@ module glint_link_monitor_checker #(
   cover_timeout_credit_in_time :
   cover property (@(posedge clk_i) rst_ni && spec_returned && (head_age == AGE_DEADLINE));
   cover_timeout_credit_behind :
-  cover property (@(posedge clk_i) rst_ni && cause_credit_timeout &&
-                  (timed_out_q != HELD_NONE));
+  cover property (@(posedge clk_i) rst_ni && cause_credit_timeout && (timed_out_q != HELD_NONE));
   cover_timeout_both :
   cover property (@(posedge clk_i) rst_ni && cause_flit_timeout && cause_credit_timeout);
 `endif
