@@ -109,6 +109,8 @@ list                     build          parameters
                                         FLIT_TIMEOUT_CYCLES 700, CREDIT_TIMEOUT_CYCLES 200
 ``gate_link``            gate_link_rtl  the gate-level bench on the RTL, the defaults (see
                                         Gate-level test)
+``formal_sva_link``      four builds    the proofs' SVA twins bound into the unit bench at the
+                                        four unit builds' parameters (see Formal proofs)
 =======================  =============  ============================================================
 
 Runs: every unit test but the saturation tests on each build at seeds 1 and
@@ -312,6 +314,113 @@ cp_lms_overflow                         CREDIT_OVERFLOW on the solver's channel
 cp_lms_credit_timeout                   CREDIT_TIMEOUT on the solver's channel
 cp_lms_sequence                         SEQUENCE on a solver header
 ======================================  ===========================================================
+
+Formal proofs
+=============
+
+``make formal`` runs ``tests/formal/glint_link_monitor.sby``: SymbiYosys in
+prove mode, k-induction with yices (``smtbmc yices``, depth 1; the
+``prove_*`` properties are read as immediate assertions), on the whole
+monitor with ``tests/formal/glint_link_monitor_checker.sv`` bound in and every
+input free after a reset in the first cycle (``rst_ni`` again in any cycle,
+any channel wires, any APB master, a broken one included). The checker keeps
+its own cycle model of the specification: H and the outstanding flits with
+their ages in a ring from the oldest, the frame position and expected number,
+the idle-with-credit run, the flags, mask, counters, CYCLE, flit number and
+capture, and the register values a read returns. Lemmas tie the model to the
+unit state (``prove_tie_*``: H, the queue's expiry pointer, tail, armed count
+and the stamps of the armed flits as CYCLE's low W bits, the frame and
+sequence flops, the flit timer's count and fired bit, the counters, capture,
+FLAGS and MASK), together with the model's own invariants
+(``prove_model_*``); each task proves the lemmas its group needs again.
+
+Parameter sets (CREDITS, FRAME_FLITS, SEQ_BITS, FLIT_TIMEOUT_CYCLES,
+CREDIT_TIMEOUT_CYCLES), those of the unit bench: ``_default`` (4, 8, 4, 4,096,
+4,096), ``_min`` (1, 1, 1, 16, 16), ``_odd`` (3, 5, 3, 17, 23), ``_wide``
+(16, 64, 8, 16, 24), and ``timeout_max`` (4, 8, 4, 16,777,216, 16,777,216).
+
+=====================  ================================================================  ===============
+tasks                  what is proved                                                    engine
+=====================  ================================================================  ===============
+``credit_*``           H never above CREDITS, CREDITS in cycle 0, minus one per taken    smtbmc yices,
+                       flit and plus one per returned credit, from the H the design      k-induction
+                       shows; the no-credit and overflow strobes exactly in their cause
+                       cycle (a credit beside a flit with H = 0, a flit beside a credit
+                       with H = CREDITS, not counted)
+``sequence_*``         the sequence strobe exactly on a header after the first one       smtbmc yices,
+                       since reset whose number is not the previous header's plus one,   k-induction
+                       the model resynchronizing on every header; never on the first
+                       header
+``timeout_*``          the flit timeout exactly on the FLIT_TIMEOUT_CYCLES-th            smtbmc yices,
+                       idle-with-credit cycle of a stretch, once per stretch; the        k-induction
+                       credit timeout exactly when an outstanding flit reaches
+                       CREDIT_TIMEOUT_CYCLES cycles with no credit, a credit in that
+                       cycle in time, every flit on its own deadline; directly: a
+                       sender that never starts trips in cycle FLIT_TIMEOUT_CYCLES - 1,
+                       and the first flit after reset times out CREDIT_TIMEOUT_CYCLES
+                       cycles after it was sent; also at 16,777,216 (``timeout_max``)
+``flags_*``            every cause sets its flag in the next cycle, a W1C write of its   smtbmc yices,
+                       bit in the same cycle notwithstanding; a flag rises only by its   k-induction
+                       cause and falls only by a W1C write with no cause; ``alarm_o``
+                       equal to the OR of FLAGS AND MASK in every cycle, of the model
+                       and of the design's registers (so a cause or clear shows one
+                       cycle later, with no path from the inputs of the cycle); FLAGS
+                       0, MASK 1Fh and ``alarm_o`` low in reset
+``count_*``            every counter steps by its event, saturates at FFFFh and never    smtbmc yices,
+                       wraps; a counter clear leaves 1 where the clear's cycle had an    k-induction
+                       event and 0 elsewhere; CYCLE 0 in cycle 0 and one more each
+                       clock, the flit number one more per flit, neither cleared
+``capture_*``          the capture loads in the first cause cycle after reset or a       smtbmc yices,
+                       capture clear (a clear racing an error keeps the new error) with  k-induction
+                       the kind set, its lowest bit as the kind, CYCLE, the flit number
+                       and the byte (00h without a flit); holds until cleared; a clear
+                       with no error returns it to 0; an invalid capture is all 0
+``apb_*``              PREADY exactly in the cycle after a setup cycle; PSLVERR there    smtbmc yices,
+                       exactly for a misaligned address, a word outside the map or a     k-induction
+                       write to a read-only word, and only with PREADY; PRDATA the
+                       register's value of the setup cycle on a read without error
+                       (every word of the map, from the model), 0 on any other
+                       transfer, held between transfers; a read, a refused write or no
+                       transfer changes no FLAGS, MASK, counter or capture beyond what
+                       the channel does; every output low in reset
+``cover_odd``          the odd build: each check alone, two at once, a resynchronized    smtbmc yices,
+                       header, the flag, counter and capture clear races, a capture      cover, depth 32
+                       clear with no error, a flag and ``alarm_o`` falling, each kind
+                       of PSLVERR, a capture read; a flit timeout with and without a
+                       flit since reset, a credit timeout, a credit in the deadline
+                       cycle, a timeout behind a timed-out flit, both timeouts at once
+``cover_default``      the defaults: the same without the timeouts                       smtbmc yices,
+                                                                                         cover, depth 32
+=====================  ================================================================  ===============
+
+All 31 tasks pass: 29 proofs (every group at ``_default``, ``_min``, ``_odd``
+and ``_wide``, and ``timeout_max``) and 2 cover tasks. On the 16-credit
+build the flags, count, capture and APB groups take the design's
+credit-timeout strobe as that check's cause (``GLINT_LINK_CREDIT_TIMEOUT_GIVEN``),
+which ``timeout_wide`` proves against the model on the same build; every other
+task is end to end. ``timeout_wide`` is the longest task (about 2.5 minutes
+on a loaded machine); the others take seconds.
+
+The same properties run as concurrent SVA (``sva_*``, written with ``$past``,
+``|->`` and ``|=>``), and the one-expression forms as clocked assertions,
+bound into the unit bench at the four builds of the proofs on every unit test,
+the random test at seeds 1 to 3 and the timeout counters' saturation on the
+wide build (``tests/cases/formal_sva_link.list``, builds
+``formal_sva_link_default``, ``_min``, ``_odd`` and ``_wide``).
+
+Not proved: the RTL's own assertions (simulated only); counter saturation is
+proved by induction but not covered (65,535 events are beyond a cover's
+depth; the unit bench's saturation tests reach it, with the twins on);
+``timeout_max`` proves the timeout group only; at ``_wide`` the flags,
+counter, capture and APB groups rest on ``timeout_wide`` for the
+credit-timeout strobe; that every output comes from a flop is shown only
+cycle by cycle (no output depends on the inputs of its own cycle), not
+structurally; PRDATA and PSLVERR are two-valued in the proofs (no X); the
+master-side APB checks of the adapter (setup before access, transfer held)
+are simulated only; the proofs sample ``rst_ni`` once per cycle, so a reset
+that falls inside a cycle counts from that cycle (the unit bench runs such
+falls); the twins have no build at the largest timeouts, since no bench runs
+them.
 
 Gate-level test
 ===============

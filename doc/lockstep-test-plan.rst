@@ -441,9 +441,11 @@ stream and compared bundle exactly DELAY_CYCLES behind). Cover tasks show
 each antecedent reachable. Not proved: the self-test's step order, length
 and done/pass timing (the unit bench's self-test tests check them).
 
-The same properties run as concurrent SVA, bound into the unit bench, in
-``tests/cases/formal_sva_lockstep.list`` (builds ``formal_sva_lockstep_d0``,
-``_d2``, ``_d8``, every unit test).
+The same properties run as concurrent SVA, bound into the unit bench's
+builds ``lockstep_unit_d0``, ``_d2`` and ``_d8`` (their file list
+``tests/formal/glint_lockstep_tb.f``), on every unit test of those builds;
+``tests/cases/formal_sva_lockstep.list`` runs the sample they were first run
+on.
 
 Mutants
 =======

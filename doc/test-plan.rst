@@ -120,8 +120,9 @@ list            bench                 builds (parameters)
 ``top``         tb_glint_solver       top_default (IN_CREDITS 4, OUT_CREDITS 4,
                                       WDOG_CYCLES 4096), top_in3_out2 (3, 2, 4096),
                                       top_wdog64 (4, 4, 64)
-``formal_sva``  tb_glint_solver       the three top builds again, with the formal
-                                      checker bound in (see Formal)
+``formal_sva``  tb_glint_solver       runs only: a sample of tests on the three top
+                                      builds, which carry the formal checker (see
+                                      Formal)
 ``tb_lib``      tb_glint_tb_lib       tb_lib (4, 4), tb_lib_3_1 (3, 1)
 ``gate``        tb_glint_solver_gate  gate_rtl (default parameters)
 ``unit_b``      tb_glint_fetch_ctrl   fetch_ctrl (no parameters)
@@ -522,8 +523,10 @@ the fail-safe state and trip priority, the stall freeze, the illegal opcode
 trip, the watchdog trip cycle and the branch target, at the default and at
 IN_CREDITS = 3, OUT_CREDITS = 2, and the watchdog at WDOG_CYCLES = 16, 4096 and
 16,777,216. Two cover tasks reach every antecedent. Each property is also
-concurrent SVA in the same checker, run by ``tests/cases/formal_sva.list`` on
-29 top-level tests. Not proved: the illegal-opcode and branch groups at
+concurrent SVA in the same checker, bound into the three top builds (their
+file list ``tests/formal/tb.f``), so it runs on every top-level test;
+``tests/cases/formal_sva.list`` runs the sample of 29 tests it was first run
+on. Not proved: the illegal-opcode and branch groups at
 IN_CREDITS = 3, OUT_CREDITS = 2 (they do not depend on the credit counts), and
 the RTL's own assertions, which sby does not read (they are under ``ifndef
 SYNTHESIS``).

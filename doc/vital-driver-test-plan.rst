@@ -477,9 +477,11 @@ specification limits separation to slot edges), the wiring faults'
 detection cycles (the unit bench's wiring tests check them), the
 synchronizer beyond two ideal flops.
 
-The same properties run as concurrent SVA bound into the unit bench, in
-``tests/cases/formal_sva_vital.list`` (builds ``formal_sva_vital_default``
-and ``formal_sva_vital_small``).
+The same properties run as concurrent SVA bound into the unit bench: in its
+build ``vital_default`` (file list ``tests/formal/glint_vital_driver_tb.f``),
+on every unit test of that build, and in the build
+``formal_sva_vital_small`` of ``tests/cases/formal_sva_vital.list``, which
+also runs the sample of tests the twins were first run on at the default.
 
 Mutants
 =======

@@ -4,11 +4,13 @@
 # rst_ni). Every proof is unbounded (k-induction), with no abstraction: the
 # checker's model of the specification is tied to the design's unit state
 # by lemmas (prove_tie_*, with the model's own invariants prove_model_*),
-# which every task proves again. The parameter sets are the unit bench's:
-# the defaults (timeouts 4,096), the smallest build (timeouts 16), the odd
-# one (timeouts 17 and 23) and the wide one (16 credits, 64-flit frames,
-# timeouts 16 and 24); the timeout group also at the largest timeouts
-# (16,777,216). The cover tasks show that the antecedents are reachable.
+# which the tasks prove again. The parameter sets are the unit bench's: the
+# defaults (timeouts 4,096), the smallest build (timeouts 16), the odd one
+# (timeouts 17 and 23) and the wide one (16 credits, 64-flit frames, timeouts
+# 16 and 24); the timeout group also at the largest timeouts (16,777,216).
+# On the wide build the flags, counter, capture and APB groups take the
+# credit-timeout strobe as the design shows it, which the timeout group
+# proves there. The cover tasks show that the antecedents are reachable.
 [tasks]
 credit_default   credit   kind base
 credit_min       credit   kind min
@@ -44,9 +46,12 @@ cover_default    cover    cover_short base
 
 [options]
 kind: mode prove
-# The ties make every property inductive in one step.
+# The ties make every property inductive in one step (the prove_* are
+# immediate assertions); the base case is the reset cycle.
 kind: depth 1
-kind: timeout 300
+# timeout_wide takes about 170 s alone and more beside the other CI goals;
+# the limit only catches a solver that hangs.
+kind: timeout 900
 cover: mode cover
 # The odd build's credit timeouts: a flit in cycle 1 times out in cycle 24,
 # one behind it a cycle or more later, after the reset cycle.
@@ -59,8 +64,8 @@ cover: smtbmc yices
 
 [script]
 # read_slang defines SYNTHESIS, so the concurrent forms (the RTL's own and
-# the checker's sva_*) are not read; FORMAL brings in the reset assumption
-# and the cover properties.
+# the checker's sva_*) are not read; FORMAL brings in the reset assumption,
+# the cover properties and the checker's prove_* as immediate assertions.
 base: read_slang -D FORMAL -f tests/formal/glint_link_monitor_proof.f --top glint_link_monitor
 min: read_slang -D FORMAL -f tests/formal/glint_link_monitor_proof.f --top glint_link_monitor -G CREDITS=1 -G FRAME_FLITS=1 -G SEQ_BITS=1 -G FLIT_TIMEOUT_CYCLES=16 -G CREDIT_TIMEOUT_CYCLES=16
 odd: read_slang -D FORMAL -f tests/formal/glint_link_monitor_proof.f --top glint_link_monitor -G CREDITS=3 -G FRAME_FLITS=5 -G SEQ_BITS=3 -G FLIT_TIMEOUT_CYCLES=17 -G CREDIT_TIMEOUT_CYCLES=23

@@ -1,7 +1,7 @@
 // glint_link_monitor_checker: the key control properties of the credit-channel
 // link monitor, bound into glint_link_monitor. Each is written twice: a
-// one-expression clocked assertion (prove_*) that SymbiYosys proves and
-// concurrent SVA (sva_*) that the Verilator regression runs. The expectations
+// one-expression assertion (prove_*) that SymbiYosys proves and concurrent
+// SVA (sva_*) that the Verilator regression runs. The expectations
 // come from the specification, kept in a cycle model of the checker's own.
 `include "glint_assert.svh"
 
@@ -274,10 +274,6 @@ module glint_link_monitor_checker #(
   // that cycle; its age then stays at CREDIT_TIMEOUT_CYCLES + 1.
   // ---------------------------------------------------------------------------
 
-  // The model also counts the timed-out flits, which are the oldest ones
-  // (a flit times out before any flit sent after it), so that each slot's
-  // state is a matter of its distance from the head alone.
-  //
   // A slot some steps after another, modulo CREDITS; one bit wider than an
   // index, so that the sum cannot wrap.
   typedef logic [INDEX_W:0] ring_t;
@@ -303,6 +299,9 @@ module glint_link_monitor_checker #(
   logic   [CREDITS-1:0] slot_leaves;
   age_t                 head_age;
   logic                 cause_credit_timeout;
+  // The timed-out flits are the oldest ones (a flit times out before any
+  // flit sent after it): the model counts them, so that each slot's state is
+  // a matter of its distance from the head.
   held_t                timed_out_q;
   held_t                timed_out_d;
   held_t                model_armed;
@@ -568,6 +567,15 @@ module glint_link_monitor_checker #(
   run_t since_reset_q;
   logic first_waiting_q;
   age_t first_age_q;
+  age_t first_age_d;
+  logic first_waiting_d;
+
+  // The first flit after reset is always taken (H = CREDITS); a credit in
+  // its own cycle finds H = CREDITS and takes nothing off.
+  assign first_waiting_d = no_flit_q ? ch_valid_i : (first_waiting_q && !ch_credit_i);
+
+  assign first_age_d = no_flit_q ? AGE_ONE :
+      ((first_age_q == AGE_TIMED_OUT) ? AGE_TIMED_OUT : first_age_q + AGE_ONE);
 
   // ---------------------------------------------------------------------------
   // The model's state and the previous cycle's values that the
@@ -700,11 +708,8 @@ module glint_link_monitor_checker #(
       capture_q <= capture_d;
       no_flit_q <= no_flit_q && !ch_valid_i;
       since_reset_q <= (since_reset_q == RUN_LIMIT) ? RUN_LIMIT : since_reset_q + RUN_ONE;
-      // The first flit after reset is always taken (H = CREDITS); a credit
-      // in its own cycle finds H = CREDITS and takes nothing off.
-      first_waiting_q <= no_flit_q ? ch_valid_i : (first_waiting_q && !ch_credit_i);
-      first_age_q           <= no_flit_q ? AGE_ONE :
-          ((first_age_q == AGE_TIMED_OUT) ? AGE_TIMED_OUT : first_age_q + AGE_ONE);
+      first_waiting_q <= first_waiting_d;
+      first_age_q <= first_age_d;
       live_prev_q <= 1'b1;
       credits_next_prev_q <= credits_next_seen;
       causes_prev_q <= spec_causes;
@@ -738,10 +743,12 @@ module glint_link_monitor_checker #(
   // the model, an invalid capture all 0 and a valid one with its kind.
   // ---------------------------------------------------------------------------
 
-  logic timer_consistent;
-  logic frame_consistent;
-  logic tracker_consistent;
-  logic capture_consistent;
+  logic  timer_consistent;
+  logic  frame_consistent;
+  logic  tracker_consistent;
+  logic  capture_consistent;
+  logic  capture_kind_right;
+  kind_t capture_lowest;
 
   assign timer_consistent = (32'(idle_run_q) <= 32'(RUN_LIMIT)) &&
       (32'(since_reset_q) <= 32'(RUN_LIMIT));
@@ -751,10 +758,9 @@ module glint_link_monitor_checker #(
   assign tracker_consistent = (!no_flit_q || ((held_q == HELD_FULL) &&
       (idle_run_q == since_reset_q) && !first_waiting_q)) && (!first_waiting_q ||
       ((outstanding != HELD_NONE) && (head_age == first_age_q)));
-  assign capture_consistent = capture_q.valid ?
-      ((capture_q.kinds != NO_CHECKS) && (capture_q.kind == lowest_kind(
-      capture_q.kinds
-  ))) : (capture_q == CAPTURE_NONE);
+  assign capture_lowest = lowest_kind(capture_q.kinds);
+  assign capture_kind_right = (capture_q.kinds != NO_CHECKS) && (capture_q.kind == capture_lowest);
+  assign capture_consistent = capture_q.valid ? capture_kind_right : (capture_q == CAPTURE_NONE);
 
   `GLINT_PROVE(prove_model_queue, queue_consistent)
   `GLINT_ASSERT(sva_model_queue, 1'b1 |-> queue_consistent)
@@ -941,7 +947,6 @@ module glint_link_monitor_checker #(
   `GLINT_PROVE(prove_flags_alarm_registers, alarm_i == ((flags_i & mask_i) != NO_CHECKS))
   `GLINT_ASSERT(sva_flags_alarm_registers, 1'b1 |-> (alarm_i == ((flags_i & mask_i) != NO_CHECKS)))
 
-
   `GLINT_PROVE_ALWAYS(prove_flags_reset_values,
                       rst_ni || ((flags_i == NO_CHECKS) && (mask_i == MASK_RESET) && !alarm_i))
   `GLINT_ASSERT_RESET(sva_flags_reset_values,
@@ -999,14 +1004,16 @@ module glint_link_monitor_checker #(
   `GLINT_ASSERT(sva_capture_clear_idle,
                 (spec_clear_capture && !any_cause) |=> (capture_seen == CAPTURE_NONE))
 
-  `GLINT_PROVE(
-      prove_capture_kind,
-      capture_seen.valid ? ((capture_seen.kinds != NO_CHECKS) && (capture_seen.kind == lowest_kind(
-      capture_seen.kinds))) : (capture_seen == CAPTURE_NONE))
-  `GLINT_ASSERT(
-      sva_capture_kind,
-      1'b1 |-> (capture_seen.valid ? ((capture_seen.kinds != NO_CHECKS) && (capture_seen.kind == lowest_kind(
-      capture_seen.kinds))) : (capture_seen == CAPTURE_NONE)))
+  // A valid capture names the lowest bit of its set; an invalid one is 0.
+  kind_t seen_lowest;
+  logic  seen_kind_right;
+  assign seen_lowest = lowest_kind(capture_seen.kinds);
+  assign seen_kind_right = capture_seen.valid ?
+      ((capture_seen.kinds != NO_CHECKS) && (capture_seen.kind == seen_lowest)) :
+      (capture_seen == CAPTURE_NONE);
+
+  `GLINT_PROVE(prove_capture_kind, seen_kind_right)
+  `GLINT_ASSERT(sva_capture_kind, 1'b1 |-> seen_kind_right)
 
   // ---------------------------------------------------------------------------
   // 7. APB: PREADY exactly in the cycle after a setup cycle; PSLVERR there

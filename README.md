@@ -12,6 +12,7 @@ constraints and flow settings, and is usable alone.
 | `glint_vital_driver` | pulsed vital-output driver: the receiver of a credit channel whose command bytes energize up to 8 outputs as toggling drives, each on its own slot of one shared half-period frame so that crossed or shorted readbacks show, stopped on health loss, stale command, readback fault or protocol fault, with a dynamic master enable that has its own readback | `doc/vital-driver.rst`, test plan `doc/vital-driver-test-plan.rst` | `rtl/glint_vital_driver.f` |
 | `glint_signature_checker` | boot-time program-store signature checker: between the solver's code bus and the store, it holds the solver in reset, runs a CRC-32 known-answer test, signs the store and releases the solver only on a match, with a sticky `fail_safe_o` and cause otherwise | `doc/signature-checker.rst`, test plan `doc/signature-checker-test-plan.rst` | `rtl/glint_signature_checker.f` |
 | `glint_link_monitor` | passive credit-channel link monitor: models the sender's credits, checks flits without credit, credits beyond the limit, frame sequence numbers and the flit and credit timeouts; sticky flags, saturating counters, first-error capture, a masked `alarm_o`, APB3 registers | `doc/link-monitor.rst`, test plan `doc/link-monitor-test-plan.rst` | `rtl/glint_link_monitor.f` |
+| `glint_event_recorder` | timestamped input-change event recorder: a passive tap on a credit channel that records the first byte of each slot of the scan frame and every change with its timestamp, the tick counter's wrap and the freeze, one event per clock into a circular buffer in two SRAM macros of the kit (through the RAM wrapper `glint_ram`), overwriting the oldest with a lost count; frozen by a fail-safe and read out over APB3 | `doc/event-recorder.rst`, test plan `doc/event-recorder-test-plan.rst` | `rtl/glint_event_recorder.f` |
 
 The blocks share only `rtl/glint_assert.svh` (the assertion macros),
 `rtl/glint_sync.sv` (the one synchronizer wrapper, used by the vital driver)
@@ -72,7 +73,13 @@ The test command, which CI runs:
 
     make lint test elab coverage formal mutants
 
-Each target runs its jobs side by side on every core (`nproc`):
+Each target runs its jobs side by side on every core (`nproc`), and when
+only these targets are asked for, make runs them side by side too (`-j`,
+each target's output in one piece): coverage waits for test, whose data it
+reads; test runs at a lower priority, lint and mutants at the lowest. The
+Verilator builds compile through ccache, whose cache is `build/ccache`:
+every build compiles the same runtime library, and a mutant changes one
+module.
 
 - `lint`: Verilator `-Wall` and slang (warnings are errors) on every block
   (`rtl/*.f`) and on every bench build of the regression lists, and Verible's
@@ -98,10 +105,15 @@ Each target runs its jobs side by side on every core (`nproc`):
   `tests/coverage/exclusions_<top>.txt`.
 - `formal`: every task of every block's SymbiYosys proofs
   (`tests/formal/<top>.sby`; unbounded: k-induction or PDR); any result but
-  PASS fails. The same properties run as concurrent SVA in the regression
-  (`tests/cases/formal_sva*.list`).
+  PASS fails. The same properties run as concurrent SVA in the regression:
+  bound into the regular bench builds of the solver, the lockstep comparator
+  and the vital driver (their bench file lists `tests/formal/*tb.f`, run
+  lines also in `tests/cases/formal_sva*.list`), and in builds of their own
+  for the signature checker and the link monitor
+  (`tests/cases/formal_sva_signature.list`, `formal_sva_link.list`).
 - `mutants`: the deliberate one-line RTL faults of every block's table
-  (`tests/mutants/*.tsv`, one per released block, 30 each; the solver's is `mutants.tsv`), each planted in a copy under
+  (`tests/mutants/*.tsv`, one per released block, 30 each; the solver's is
+  `mutants.tsv`), each planted in a copy under
   `build/mutants/<table>/` and run against the test that must catch it; a
   survivor fails.
 
@@ -121,25 +133,24 @@ clean` removes what these targets built.
 ## What works
 
 All six blocks are built and wired; nothing is tied off. `glint_solver`,
-`glint_lockstep` and `glint_vital_driver` are released as 1.0 (sections
-below); `glint_signature_checker`, `glint_link_monitor` and
-`glint_event_recorder` are built with their specifications and both benches
-but not released (no proofs, mutants or gate-level test yet). What was run
-on this tree, from a fresh clone with an empty environment on 8 cores:
-`.ci/run` ran lint, test and elab and stopped at coverage, in 32 min 33 s
-with its installs; the coverage check had failed on a bug of its own (it
-skipped runs numbered past 999) and on cover-point names shared by two
-benches. Both were fixed; the fixed check then passed on that run's data,
-with the three system benches whose cover points were renamed run again.
-`make formal` and `make mutants` then ran on the same clone (99 s and 19 min 57 s). A
-whole `.ci/run` of this commit was not run; its expected time, the sum of
-the above, is about 55 minutes.
+`glint_lockstep`, `glint_vital_driver`, `glint_signature_checker`
+and `glint_link_monitor` are released as 1.0 (sections below);
+`glint_event_recorder` is built with its specification, both benches and a
+passing layout, but not released (no proofs, mutants or gate-level test
+yet). What was run, from a fresh clone with an empty
+environment on 8 cores: `.ci/run` (its installs and the six targets side by
+side) passed in 27 min 15 s, on the tree before the last commit (which
+refactors the link monitor's formal checker without changing a property,
+raises its proofs' time-out and brings the documents up to date; the 31
+tasks of that checker passed again on the final file). Other jobs shared
+the machine for part of that time. The figures below are that run's.
 
 - `make lint`: clean, with the waivers of `lint/*.vlt`.
-- `make test`: 1,641 passed, 0 failed, no `known` line: unit benches of
-  the solver's five units, the testbench library's self-test, the solver's
-  top-level tests, the formal checkers' SVA on the solver's top-level bench
-  and the lockstep and vital unit benches, the gate-level benches on the RTL,
+- `make test`: 1,754 passed, 0 failed, no `known` line: unit benches of the solver's
+  five units, the testbench library's self-test, the solver's top-level
+  tests with the formal checkers' SVA bound in, the lockstep and vital unit
+  benches with theirs, the SVA twins of the signature checker's and link
+  monitor's proofs on their unit benches, the gate-level benches on the RTL,
   and the unit and system benches of every companion.
 - `make elab`: no latch, loop, undriven or multiply driven net in any block
   at any build of its `lint/<top>.elab`; every out-of-range value listed is
@@ -152,51 +163,69 @@ the above, is about 55 minutes.
   every cycle, and is not excluded; three exclusions with their reasons and
   the files with no point declared; all 231 cover points of the test plans
   hit.
-- `make formal`: all 43 tasks PASS in 99 s on 8 cores (37 unbounded proofs
-  and 6 cover tasks): the solver's 15, the lockstep comparator's 15 and the
-  vital driver's 13 (their properties in the release sections below).
-  Proved on the whole solver with free code, channel and reset inputs: no
-  output flit without a credit and credits in hand at most OUT_CREDITS;
-  input credit conservation and no honored flit dropped, changed or
-  reordered; the fail-safe state (no flit, credit, fetch or retire; sticky
-  fail-safe and cause; trip priority); the stall freeze and no pop on an
-  empty buffer (all four at the default and at IN_CREDITS 3, OUT_CREDITS 2);
-  the illegal-opcode trip and the branch target (default parameters only);
-  the watchdog trip cycle at WDOG_CYCLES 16, 4,096 and 16,777,216. Not
-  proved: the RTL's own assertions (simulated only), and the three
-  unreleased blocks.
-- `make mutants`: the 90 deliberate test bugs of the three released blocks'
-  tables: 85 killed, 5 proved equivalent by eqy (the lockstep comparator's),
-  none survived or waived (solver 30 killed, lockstep 25 killed and 5
-  equivalent, vital driver 30 killed).
+- `make formal`: all 94 tasks PASS: the solver's 15, the
+  lockstep comparator's 15, the vital driver's 13, the signature checker's
+  20 and the link monitor's 31 (their properties in the release sections
+  below). Proved on the whole solver with free code, channel and reset
+  inputs: no output flit without a credit and credits in hand at most
+  OUT_CREDITS; input credit conservation and no honored flit dropped,
+  changed or reordered; the fail-safe state (no flit, credit, fetch or
+  retire; sticky fail-safe and cause; trip priority); the stall freeze and no
+  pop on an empty buffer (all four at the default and at IN_CREDITS 3,
+  OUT_CREDITS 2); the illegal-opcode trip and the branch target (default
+  parameters only); the watchdog trip cycle at WDOG_CYCLES 16, 4,096 and
+  16,777,216. Not proved: the RTL's own assertions (simulated only), and the
+  event recorder.
+- `make mutants`: the 150 deliberate test bugs of the five released blocks'
+  tables: 144 killed, 6 proved equivalent by eqy, none survived or waived
+  (solver 30 killed, lockstep 25 killed and 5 equivalent, vital driver 30
+  killed, signature checker 30 killed, link monitor 29 killed and 1
+  equivalent).
 
-Outside CI, `make pnr BLOCK=...` on this RTL and these constraints, read by
-`flow/pnr_check.py`:
+Outside CI, `make pnr BLOCK=...` on this RTL, these constraints (every port
+with its latest and earliest arrival, flop outputs due at 15 % of the cycle)
+and these flow settings, read by `flow/pnr_check.py`; one run per block, each
+in a fresh copy of the tree:
 
-| block | slow corner setup / hold | fast corner setup / hold | router DRC | unrouted nets | cells (synthesis / layout) | area, utilization | check |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| glint_solver | +3.656 / +0.971 ns | +6.716 / +0.306 ns | 0 | 0 of 1,037 | 946 / 1,436 | 11,964 um2, 38 % | PASS |
-| glint_lockstep (DELAY_CYCLES 2) | +2.226 / +0.698 ns | +6.403 / +0.212 ns | 0 | 0 of 753 | 535 / 1,012 | 8,622 um2, 34 % | PASS |
-| glint_vital_driver (defaults) | +13.273 / +0.707 ns | +14.965 / +0.215 ns | 0 | 0 of 642 | 564 / 904 | 7,397 um2, 34 % | PASS |
-| glint_signature_checker (defaults) | +0.209 / +0.924 ns | +0.715 / +0.294 ns | 0 | 0 of 608 | 440 / 702 | 6,524 um2, 55 % | PASS |
-| glint_link_monitor (defaults) | +10.239 / +0.936 ns | +14.273 / +0.298 ns | 0 | 0 of 1,894 | 1,760 / 2,569 | 21,163 um2, 40 % | PASS |
-| glint_event_recorder (defaults, two SRAM macros) | not finished: detailed routing still had 1,477 violations in its second pass when the run ended; after clock-tree synthesis (estimated parasitics) setup +5.85 / +8.74 ns, hold +0.84 / +0.28 ns (slow / fast) | | | | about 2,600 cells after synthesis, plus two macros | die 1,000 x 720 um | no result |
+| block | slow corner setup / hold | fast corner setup / hold | router DRC | unrouted nets | cells (synthesis / layout) | area, utilization | worst setup path (slow) | check |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| glint_solver | +0.197 / +0.147 ns | +1.923 / +0.072 ns | 0 | 0 of 1,059 | 946 / 1,458 | 12,087 um2, 38 % | `fail_safe_o` flop to its port | PASS |
+| glint_lockstep (DELAY_CYCLES 2) | +0.103 / +0.541 ns | +0.692 / +0.170 ns | 0 | 0 of 802 | 535 / 1,060 | 8,848 um2, 35 % | `primary_in_credit_i` to `in_credit_o` (the credit gate's 1 ns) | PASS |
+| glint_vital_driver (defaults) | +0.390 / +0.256 ns | +2.001 / +0.132 ns | 0 | 0 of 656 | 564 / 919 | 7,550 um2, 34 % | `drive_o[3]` flop to its port | PASS |
+| glint_signature_checker (defaults) | +0.398 / +0.345 ns | +0.781 / +0.172 ns | 0 | 0 of 608 | 440 / 702 | 6,202 um2, 52 % | `store_code_i` to `solver_code_o` (the feed-through's 1 ns) | PASS |
+| glint_link_monitor (defaults) | +0.379 / +0.181 ns | +2.014 / +0.040 ns | 0 | 0 of 1,917 | 1,760 / 2,593 | 21,417 um2, 41 % | `prdata_o[31]` flop to its port | PASS |
+| glint_event_recorder (defaults, two SRAM macros) | +0.064 / +0.397 ns | +1.845 / +0.054 ns | 0 | 0 of 3,139 | 2,591 / 7,182 (about 4,060 of them tap cells), plus two macros | 39,231 um2, 55 % of the 980 x 700 um core, macros counted | flops to `prdata_o` | PASS |
 
-`make gate` (outside CI), Icarus with the kit's cell models, from X:
+The flow repairs hold against the earliest arrivals after clock-tree
+synthesis: it put 17 delay cells on the solver's inputs (`code_i`,
+`in_data_i`, `rst_ni`), 48 on the lockstep comparator's, 11 on the vital
+driver's, 1 on the signature checker's `rst_ni` and 20 on the link
+monitor's; none on a feed-through. The worst hold paths are reset removal
+and channel or APB inputs into their first flops.
 
-- `BLOCK=glint_lockstep`, on the routed netlist of the run above and on its
-  synthesized netlist: seeds 1 to 3, a clean route scan released exactly as
-  the model predicts and one corruption that trips in the model's cycle;
-  every control output known from reset release. The two solvers around the
-  comparator are Yosys's plain-Verilog translation of the solver's RTL
-  (Icarus 13 cannot read the RTL); the Verilator run that writes the vectors
-  uses the RTL itself.
-- `BLOCK=glint_vital_driver`, on the routed and the synthesized netlist of
-  the run above: seeds 1 to 3 (commands, a readback fault, a health loss)
-  against the model, every output known from reset release.
-- `BLOCK=glint_solver`: not run again this time (the solver's RTL is
-  unchanged since its release run, where the routed and synthesized
-  netlists passed the route scan on seeds 1 to 3).
+`make gate` (outside CI), Icarus with the kit's cell models, from X, on the
+routed and on the synthesized netlist of the run above, seeds 1 to 3, each
+TEST PASSED:
+
+- `BLOCK=glint_solver`: the model-checked route scan, all 240 flits sent and
+  120 received on each seed.
+- `BLOCK=glint_lockstep`: a clean route scan released exactly as the model
+  predicts and one corruption that trips in the model's cycle with its
+  cause; every control output known from reset release. The two solvers
+  around the comparator are Yosys's plain-Verilog translation of the
+  solver's RTL (Icarus 13 cannot read the RTL); the Verilator run that writes
+  the vectors uses the RTL itself.
+- `BLOCK=glint_vital_driver`: commands, a readback fault and a health loss
+  against the model, every output known in every cycle.
+- `BLOCK=glint_signature_checker`: a boot cut by a reset, a pass (the
+  solver's reset released in cycle 267) with the solver's bus handed over,
+  and two failing boots against the model, every output compared in every
+  cycle and known from the first cycle of reset.
+- `BLOCK=glint_link_monitor`: a clean channel with credit withholding, every
+  error kind, both timeouts at the default 4,096 cycles, the capture, the
+  clears, a masked and an unmasked alarm and APB errors against the model,
+  every output compared in every cycle and known from the first cycle of
+  reset.
 
 Targets of the requirements against the solver, measured by `make test`
 (test named in brackets):
@@ -243,9 +272,9 @@ The solver is released as 1.0: its RTL is feature complete, every unit runs
 at the top level, and the checks of a release pass on this commit:
 `make lint test elab coverage formal mutants` (figures above), `make pnr`
 (every net routed, no router DRC violation, no negative setup or hold slack
-at either corner, with delays, drive and load on every port), and `make
-gate` (the synthesized and the routed netlist pass the model-checked route
-scan from X in Icarus; run on this RTL at its release). It has no failing
+at either corner, with the latest and earliest arrival, drive and load on
+every port), and `make gate` (the synthesized and the routed netlist of that
+layout pass the model-checked route scan from X in Icarus). It has no failing
 test and no known data corruption or hang. Its known issues are the first
 group of the list below.
 
@@ -306,12 +335,71 @@ readback:
 
 Its known issues are in the list below.
 
+## Release 1.0 of glint_signature_checker
+
+Released on this commit:
+
+- `make test`: unit bench at STORE_BYTES 256, 1, 77 and 255 and system bench
+  with a real solver at 256 and 77, every test against the bench's own
+  CRC-32 and cycle model; every single-bit corruption of a store fails, every
+  stuck register bit fails the known-answer test; the release in cycle
+  11 + STORE_BYTES (267 at the default, target at most 272).
+- `make coverage`: 100 % of its lines and branches, every cover point of its
+  test plan hit.
+- `make formal`: `tests/formal/glint_signature_checker.sby`, unbounded
+  k-induction at STORE_BYTES 256, 1 and 77: the sequence cycle by cycle and
+  its restart on a reset; the solver's reset released exactly after a pass,
+  and a pass only in the compare cycle with the register equal to the
+  expected signature after a known answer of CBF43926h; the status outputs of
+  each outcome, sticky; the code bus the checker's until the pass and the
+  solver's after it, the select static, no store read before the known
+  answer passed, reads 0 to STORE_BYTES - 1 in order; the control groups also
+  with the CRC register cut free (any engine, a broken one included); plus
+  cover tasks. The same properties as concurrent SVA on the unit bench
+  (`tests/cases/formal_sva_signature.list`).
+- `make mutants`: the 30 deliberate test bugs of
+  `tests/mutants/glint_signature_checker.tsv`, 30 killed.
+- `make pnr BLOCK=glint_signature_checker` and `make gate
+  BLOCK=glint_signature_checker` on the routed and synthesized netlists pass
+  (figures above).
+
+Its known issues are in the list below.
+
+## Release 1.0 of glint_link_monitor
+
+Released on this commit:
+
+- `make test`: unit bench on four builds (the defaults, the smallest, an odd
+  and the widest) and system bench on a real solver's output channel on two,
+  every test against the bench's cycle model; each error alone and in pairs
+  in one cycle, the timeouts at their exact cycle and none one cycle short,
+  counter saturation, clear races, APB errors.
+- `make coverage`: 100 % of its lines and branches, every cover point of its
+  test plan hit.
+- `make formal`: `tests/formal/glint_link_monitor.sby`, unbounded
+  k-induction at the four unit builds (and the timeout group at timeouts of
+  16,777,216): the credit model and the no-credit and overflow strobes in
+  their cause cycle; the sequence check and its resynchronization; both
+  timeouts at their exact cycle; flags set the cycle after their cause,
+  cleared only by W1C, `alarm_o` the OR of the enabled flags from flops;
+  counters saturating, never wrapping; the first-error capture and its
+  priority and clear races; APB PREADY, PSLVERR and PRDATA of every word;
+  plus cover tasks. The same properties as concurrent SVA on the unit bench
+  (`tests/cases/formal_sva_link.list`).
+- `make mutants`: the 30 deliberate test bugs of
+  `tests/mutants/glint_link_monitor.tsv`, 29 killed, 1 proved equivalent by
+  eqy.
+- `make pnr BLOCK=glint_link_monitor` and `make gate BLOCK=glint_link_monitor`
+  on the routed and synthesized netlists pass (figures above).
+
+Its known issues are in the list below.
+
 ## Repository layout
 
 | path | contents |
 | --- | --- |
 | `rtl/` | the design, one module per file; `<top>.f` is each block's file list |
-| `tests/common/` | shared testbench pieces: code-store model, channel BFMs, APB master BFM, reference model, program emitter, decoder coverage |
+| `tests/common/` | shared testbench pieces: code-store model, channel BFMs, APB master BFM, the solver system of the companions' system benches, reference model, program emitter with the route-scan and trip-scan programs, decoder coverage |
 | `tests/unit/`, `tests/top/`, `tests/gate/` | the solver's unit and top-level benches; every block's gate-level bench |
 | `tests/glint_<block>/` | each companion's models, unit bench and system bench (with real solvers) |
 | `tests/formal/`, `tests/coverage/`, `tests/mutants/` | proofs and their checkers per block, the coverage check and its exclusions per block, the mutant tables per block and their runner |
@@ -400,8 +488,7 @@ glint_vital_driver:
 - Gate level: default build only, its readbacks replayed from the expected
   drives; the field model's short is a wired OR only.
 
-glint_signature_checker (not released; no proofs, mutants or gate-level test
-yet):
+glint_signature_checker:
 
 - The known-answer test checks only the CRC engine: a signature comparator
   stuck at "equal" would pass any store. The check string never sets
@@ -409,16 +496,21 @@ yet):
   fails as a mismatch (fail-safe, with the wrong cause).
 - CRC-32 guards against faults, not tampering; the store is checked once
   per reset.
-- The constraints give the store 7 ns from address to code byte and assume
-  the solver's `address_o` within 2 ns of the edge, which the solver's own
-  constraints do not enforce; the code-byte feed-through is the tightest
-  path of the block.
+- Behind the checker the store gets 6 ns (30 % of the cycle) from its
+  address to its byte, against 9 ns on the solver alone; the code-byte
+  feed-through (1 ns) is the tightest path of the block.
+- Not proved: the CRC-32 arithmetic (the unit bench's cycle model checks it
+  every cycle); `store_psen_n_o` at the hand-over edge. The gate-level test
+  does not produce a known-answer failure (the netlists have no force point)
+  and runs one store size; three of the 30 mutants are seen on observation
+  nets and the RTL's assertions only, not at a port (m14, m23, m27; the
+  table's notes).
 - The benches force a bit of the variable `crc_q`, which slang allows only
   with a pragma in the bench files; no fault is injected into the
   comparators, the sequencer, the mux or the status flops; the system bench
   cannot see a `psen_n` leak before the pass (the unit bench does).
 
-glint_link_monitor (not released; no proofs, mutants or gate-level test yet):
+glint_link_monitor:
 
 - A single corrupted sequence number counts twice (the corrupted header,
   and the next one checked against it plus one); a skip counts once.
@@ -427,6 +519,19 @@ glint_link_monitor (not released; no proofs, mutants or gate-level test yet):
   the 64-flit-frame build.
 - The APB adapter checks that PWDATA is held from setup to access on writes
   only.
+- Formal: the lemmas that make the proofs inductive read the units' flops by
+  hierarchical name, beyond the specification's observation points, so a
+  renamed flop breaks the proof build; on the 16-credit build the flag,
+  counter, capture and APB groups take the credit-timeout strobe as the
+  design shows it (the timeout group proves that strobe on the same build);
+  `timeout_wide` is the slowest task (about 150 s of its 300 s limit); the
+  proofs are two-valued (no X check) and sample `rst_ni` once per cycle.
+- Mutant m10 (the condition that only places a pointer-range assertion) is
+  proved equivalent by eqy; six kills are first seen by the RTL's own
+  assertions, and the bench's model compare fails on each of them as well.
+- The gate-level test runs the default build only; a fault in one credit
+  stamp of one queue entry showed on one of three seeds only (each entry
+  times out once or twice per seed).
 - The longest runs are minutes of wall clock at -O0: the link monitor's
   saturation tests and the vital driver's refresh expiry on its widest build
   (about four minutes); the runner's wall-clock limit is 900 s.
@@ -434,12 +539,13 @@ glint_link_monitor (not released; no proofs, mutants or gate-level test yet):
 glint_event_recorder (not released; no proofs, mutants or gate-level test
 yet):
 
-- `make pnr BLOCK=glint_event_recorder` has not passed: one attempt, whose
-  detailed routing still had 1,477 violations (mostly met1 shorts near the
-  macros) in its second pass when it ended; figures in the table above. A
-  second attempt is not made yet. The macro's power hookup
-  (`flow/glint_event_recorder/sram_power.tcl`) is unproven, and the
-  macro halo does not keep standard-cell rows away from the macro edges.
+- Its layout passes with thin margins: +0.064 ns setup at the slow corner
+  (flops to `prdata_o`: the clock tree over the 1,000 x 720 um die takes up
+  to 1.8 ns of the outputs' 3 ns) and +0.054 ns hold at the fast corner,
+  after a repair aimed 50 ps beyond zero. The macros' supply hookup was
+  checked outside the flow (OpenROAD's `check_power_grid` found every VDD
+  and VSS shape connected, and reports both macros unconnected without
+  `sram_power.tcl`); `make pnr` itself does not run that check.
 - The layout reads, from its work folder, a copy of the macro's LEF with
   the layers renamed to the platform's and copies of its Liberty files
   without the 40 ps input-transition limit. The macro's SS and FF Liberty
@@ -457,17 +563,52 @@ yet):
 
 All blocks:
 
-- CI time: about 55 minutes for the six targets on 8 cores (What works), above
-  the half-hour aim; the bench builds are most of it (64 regression builds
-  and 90 mutant builds). Not done yet: fewer parameter builds per bench, and
-  the formal checkers' SVA bound into the regular bench builds instead of
-  builds of their own.
-- The companions' benches repeat code: the system benches set up the solver,
-  its code store and BFMs each in their own way, and the route-scan program
-  is written in several benches; the link monitor's and event recorder's
-  register files share a shape. `glint_bench_pkg` imports
+- CI time: 27 min 15 s for `.ci/run` on 8 cores (What works), within the
+  half-hour aim with little room; the builds are most of it (66 regression
+  builds and 155 mutant builds, partly served by ccache; a mutant that
+  changes a package recompiles most of its bench). 121 runs of the
+  `formal_sva*.list` files repeat, on the same build and seed, runs of the
+  regular lists, since the solver's, lockstep's and vital driver's twins are
+  now bound into those builds (about 4 CPU-minutes); the signature checker's
+  and link monitor's twins still have 7 builds of their own. The link
+  monitor's slowest proof (`timeout_wide`) took 169 s in that run.
+- Port budgets: a flop's output is due at 15 % of the cycle at its own pin,
+  and a chained input (the lockstep comparator's feed-through and credit
+  inputs, the signature checker's `solver_address_i`) is taken at 15 % at
+  the other block's pin, so nothing is left for the wire between two blocks:
+  the integrator keeps those wires short, and no check covers them. The
+  lockstep's 15 % on `in_valid_i`, `in_data_i` and `out_credit_i` assumes a
+  partner that drives them straight from a flop.
+- Layout margins are thin: the tightest setup paths are the 1 ns
+  feed-throughs and the flop outputs into 50 fF (table above, from +0.064 ns
+  for the event recorder); the tightest hold slacks are reset removal and
+  the first flops behind the inputs at the fast corner (from +0.040 ns, the
+  link monitor). The flow's `buffer_ports` puts a delay cell
+  (`clkdlybuf4s15_1`) on every port; the lockstep comparator and the
+  signature checker take `buf_4` instead (`BUFFER_PORTS_ARGS`), which on the
+  solver, the vital driver and the link monitor raised setup slack but
+  lowered the worst hold slack (solver +0.072 to +0.034 ns, link monitor
+  +0.040 to +0.013 ns at the fast corner), so they keep the flow's choice; a
+  hold-repair margin was tried on the event recorder only.
+- The companions' benches still repeat some code: the system benches share
+  one solver system (`tests/common/glint_solver_system.sv`) and one route-scan
+  and one trip-scan task, but each still checks the solver's flits against
+  the model in its own process, and the signature checker's bench package
+  keeps its own copy of the route scan; the link monitor's and event
+  recorder's register files share a shape. The formal checkers each define
+  the same one-expression assertion macro, and the gate-level benches each
+  write their own clock, reset and per-cycle compare scaffolding (`duplicates
+  --repo tests` lists the pairs). `glint_bench_pkg` imports
   `glint_pkg::data_t`, so the companions' unit benches also compile
   `rtl/glint_pkg.sv`.
+- Verilator 5.052's expression coverage (`--coverage-expr`, on in `make
+  test`) evaluates a function call inside `&&` or `||` a second time. A bench
+  that draws random numbers there gets other stimulus in the coverage build
+  than in the mutant builds; the link monitor's unit bench draws in
+  statements of their own, but the vital driver's field model
+  (`glint_vital_field_model.sv`) and the link monitor's gate vectors still
+  draw inside such expressions, so their stimulus differs between the two
+  builds (each is still checked against its model).
 - Verilator 5.052 evaluates `$past` wrongly on a variable declared inside a
   generate-for block (all but one copy fail falsely); no assertion of the
   project uses that pattern. It also does not apply two nonblocking writes
