@@ -38,29 +38,43 @@ LINT := build/lint
 lint:
 	mkdir -p $(LINT)
 	rm -f $(LINT)/*
-	# check <name> <top> <list> [params] [--timing]: writes <name>.log and <name>.rc
+	# check <name> <top> <list> [params] [--timing]: writes <name>.log and, as
+	# its verdict, the exit status in <name>.rc; -e spares an if condition, so
+	# a failing slang cannot end the job before its status is written.
 	check() {
 	  local name=$$1 top=$$2 list=$$3 params=$$4 timing=$${5:-}
-	  { $(LOWEST) verilator --lint-only --quiet -Wall $$timing $(VLT) -f $$list --top-module $$top $$params &&
-	    $(LOWEST) slang -Werror -q -f $$list --top $$top $$params; } >$(LINT)/$$name.log 2>&1
-	  echo $$? >$(LINT)/$$name.rc
+	  if { $(LOWEST) verilator --lint-only --quiet -Wall $$timing $(VLT) -f $$list --top-module $$top $$params &&
+	    $(LOWEST) slang -Werror -q -f $$list --top $$top $$params; } >$(LINT)/$$name.log 2>&1; then
+	    echo 0
+	  else
+	    echo $$?
+	  fi >$(LINT)/$$name.rc
 	}
+	checks=()
 	for block in $(BLOCKS); do
 	  check block_$$block $$block rtl/$$block.f "" &
+	  checks+=(block_$$block)
 	done
 	sed 's/#.*//' $(wildcard tests/cases/*.list) /dev/null \
 	  | awk '$$1 == "build" { name = $$2; $$1 = $$2 = ""; print name, $$0 }' >$(LINT)/benches.txt
 	while read -r name top list params; do
 	  while (($$(jobs -rp | wc -l) >= $$(nproc))); do wait -n || true; done
 	  check bench_$$name $$top $$list "$$params" --timing &
+	  checks+=(bench_$$name)
 	done <$(LINT)/benches.txt
 	wait
+	# A check without a verdict (an empty or missing .rc) fails, and so do two
+	# checks of one name: there must be one verdict per check started.
 	failed=0
-	for rc in $(LINT)/*.rc; do
-	  name=$$(basename $$rc .rc)
-	  if [[ $$(cat $$rc) == 0 ]]; then echo "lint: $$name clean"; else echo "lint: $$name FAILED"; cat $(LINT)/$$name.log; failed=1; fi
+	for name in "$${checks[@]}"; do
+	  rc=$$(cat $(LINT)/$$name.rc 2>/dev/null || true)
+	  if [[ -z $$rc ]]; then echo "lint: $$name FAILED, no verdict"; failed=1
+	  elif [[ $$rc == 0 ]]; then echo "lint: $$name clean"
+	  else echo "lint: $$name FAILED"; cat $(LINT)/$$name.log; failed=1; fi
 	done
-	((failed == 0))
+	verdicts=$$(find $(LINT) -name '*.rc' -size +0 | wc -l)
+	echo "lint: $$verdicts verdicts of $${#checks[@]} checks"
+	((failed == 0 && verdicts == $${#checks[@]} && verdicts > 0))
 	# With several files verible wants --inplace; --verify keeps it from writing.
 	verible-verilog-format --verify --inplace $(SV_FILES)
 
@@ -78,14 +92,17 @@ test:
 
 # Every block's builds of lint/<top>.elab: each "elab <name> [-G P=V ...]"
 # must pass the checks of lint/elab.tcl, each "refuse <P> <V> [-G ...]" must be
-# refused with the range message. A block without a list fails. The builds
-# run side by side; one verdict line each.
+# refused with the range message. A block without a list, or a list without a
+# build, fails. The builds run side by side; one verdict line each, and a run
+# without one fails.
 elab:
 	mkdir -p $(ELAB)
 	rm -f $(ELAB)/*.verdict
-	# run <block> <line> <kind> <name|P> [V] [-G P=V ...]: writes a .verdict
+	# run <block> <line> <kind> <name|P> [V] [-G P=V ...]: writes
+	# <block>_line<line>.verdict, named by its line so that a run without one
+	# can be named.
 	run() {
-	  local block=$$1 line=$$2 kind=$$3 name=$$4 stem
+	  local block=$$1 line=$$2 kind=$$3 name=$$4 stem verdict=$(ELAB)/$${1}_line$$2.verdict
 	  shift
 	  if [[ $$kind == elab ]]; then
 	    stem=$(ELAB)/$${block}_$$name
@@ -93,7 +110,7 @@ elab:
 	      echo "elab: $$block $$name clean"
 	    else
 	      echo "elab: $$block $$name FAILED, see $$stem.log"
-	    fi >$$stem.verdict
+	    fi >$$verdict
 	  else
 	    # The line number keeps two refusals of the same value apart.
 	    stem=$(ELAB)/$${block}_refuse_$${name}_$${4}_line$$line
@@ -103,23 +120,38 @@ elab:
 	      echo "elab: $$block $$name=$$4 refused, as it must be"
 	    else
 	      echo "elab: $$block $$name=$$4 failed without the range message: FAILED, see $$stem.log"
-	    fi >$$stem.verdict
+	    fi >$$verdict
 	  fi
 	}
+	runs=()
 	for block in $(BLOCKS); do
 	  test -f lint/$$block.elab || { echo "elab: $$block has no lint/$$block.elab"; exit 1; }
-	  line=0
-	  while read -r kind rest; do
+	  line=0 before=$${#runs[@]}
+	  while read -r kind rest || [[ -n $$kind ]]; do
 	    line=$$((line + 1))
 	    [[ -z $$kind || $$kind == \#* ]] && continue
 	    [[ $$kind == elab || $$kind == refuse ]] || { echo "elab: lint/$$block.elab:$$line: cannot parse $$kind $$rest"; exit 1; }
 	    while (($$(jobs -rp | wc -l) >= $$(nproc))); do wait -n || true; done
 	    run $$block $$line $$kind $$rest &
+	    runs+=("$$block $$line")
 	  done <lint/$$block.elab
+	  (($${#runs[@]} > before)) || { echo "elab: lint/$$block.elab has no build"; exit 1; }
 	done
 	wait
-	cat $(ELAB)/*.verdict
-	! grep -q FAILED $(ELAB)/*.verdict
+	verdicts=0 failed=0
+	for run in "$${runs[@]}"; do
+	  read -r block line <<<"$$run"
+	  verdict=$(ELAB)/$${block}_line$$line.verdict
+	  if [[ -s $$verdict ]]; then
+	    cat $$verdict
+	    verdicts=$$((verdicts + 1))
+	    if grep -q FAILED $$verdict; then failed=1; fi
+	  else
+	    echo "elab: $$block lint/$$block.elab:$$line has no verdict: FAILED"
+	  fi
+	done
+	echo "elab: $$verdicts verdicts of $${#runs[@]} runs"
+	((failed == 0 && verdicts == $${#runs[@]} && verdicts > 0))
 
 # Line, branch and expression coverage of the RTL over the whole regression
 # of make test, and the cover points of every test plan; it needs a passing
@@ -189,6 +221,7 @@ GATE         := build/gate/$(BLOCK)
 gate:
 	: "$${PDK_ROOT:?set PDK_ROOT to the folder holding sky130A}"
 	test -f $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST), run make pnr first"; exit 1; }
+	test -n "$(strip $(GATE_SEEDS))" || { echo "gate: no seed in GATE_SEEDS"; exit 1; }
 	mkdir -p $(GATE)
 	list=$$(sed 's/#.*//' tests/cases/*.list | awk '$$1 == "build" && $$3 == "$(GATE_TOP)" && !found++ { print $$4 }')
 	test -n "$$list" || { echo "gate: no regression build of $(GATE_TOP)"; exit 1; }
@@ -211,7 +244,8 @@ gate:
 	  vvp -n $(GATE)/$(GATE_TOP).vvp +SEED=$$seed +VECTORS=$(GATE)/vectors_$$seed.hex \
 	    | tee $(GATE)/$${netlist}_$$seed.log
 	  grep -q '^TEST PASSED' $(GATE)/$${netlist}_$$seed.log
-	  ! grep -q 'TEST FAILED' $(GATE)/$${netlist}_$$seed.log
+	  # -e spares a command under !, so the failure is spelled out.
+	  if grep -q 'TEST FAILED' $(GATE)/$${netlist}_$$seed.log; then echo "gate: seed $$seed: TEST FAILED"; exit 1; fi
 	done
 
 clean:
