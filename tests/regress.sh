@@ -194,9 +194,9 @@ for index in "${!runs[@]}"; do
   read -r where kind build test seed plusargs <<<"${runs[$index]}"
   log=$logs/$(printf '%03d' $((index + 1)))_${build}_${test}_$seed.log
   run_logs+=("$log")
+  # A run of an unknown build never starts and has no verdict.
   if [[ -z ${top[$build]+set} ]]; then
     echo "regress: $where names unknown build $build" >"$log"
-    echo fail >"$log.verdict"
   else
     runs_of[$build]+=" $index"
   fi
@@ -251,22 +251,33 @@ if ((!own_jobserver)); then
 fi
 
 for name in "${builds[@]}"; do
-  if [[ $(cat "$logs/build_$name.rc") != 0 ]]; then
+  status=$(cat "$logs/build_$name.rc" 2>/dev/null)
+  if [[ $status != 0 ]]; then
     echo "FAIL        build $name  $logs/build_$name.log"
+    # killed, or no .rc at all: the build ended without an exit status
+    [[ $status =~ ^[0-9]+$ ]] || echo "    regress: no verdict"
     grep -m 5 -E '%Error|error:' "$logs/build_$name.log" | sed 's/^/    /'
     failed=$((failed + 1))
   fi
 done
 
+# Every selected run gets one label and one count here, so the verdicts
+# counted equal the runs. A run with no verdict, or a garbled one, was
+# killed, died before its verdict or never started: it fails, known or not.
 for index in "${!runs[@]}"; do
   read -r where kind build test seed plusargs <<<"${runs[$index]}"
   log=${run_logs[$index]}
-  verdict=$(cat "$log.verdict")
+  verdict=$(cat "$log.verdict" 2>/dev/null)
   case $kind-$verdict in
     run-pass) label=PASS passed=$((passed + 1)) run_count=$((run_count + 1)) ;;
     run-fail) label=FAIL failed=$((failed + 1)) run_count=$((run_count + 1)) ;;
     known-pass) label=KNOWN-PASS known_pass=$((known_pass + 1)) ;;
     known-fail) label=KNOWN-FAIL known_fail=$((known_fail + 1)) ;;
+    *)
+      label=FAIL failed=$((failed + 1))
+      [[ $kind == known ]] || run_count=$((run_count + 1))
+      echo "regress: no verdict" >>"$log"
+      ;;
   esac
   printf '%-11s %s %s %s  %s\n' "$label" "$build" "$test" "$seed" "$log"
   if [[ $label == FAIL ]]; then

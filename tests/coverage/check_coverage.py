@@ -112,8 +112,15 @@ def cover_point_names(docs=None):
                         fail(f"{doc}:{row + 1}: cover point {name} also named in {names[name]}")
                     else:
                         names[name] = doc
-    if not docs and not any(where == os.path.join("doc", "test-plan.rst") for where in names.values()):
-        fail("doc/test-plan.rst: no cover point read from a Cover points section")
+    # A renamed or lost section must not take a block's cover points out of
+    # the check: every test plan gives some.
+    plans = [os.path.relpath(path, ROOT) for path in paths] if docs else \
+        sorted(os.path.relpath(path, ROOT) for path in glob.glob(os.path.join(ROOT, "doc", "*test-plan.rst")))
+    if not docs and os.path.join("doc", "test-plan.rst") not in plans:
+        fail("doc/test-plan.rst: no test plan of the solver")
+    for doc in plans:
+        if doc not in names.values():
+            fail(f"{doc}: no cover point read from a Cover points section")
     return names
 
 

@@ -79,7 +79,9 @@ each target's output in one piece): coverage waits for test, whose data it
 reads; test runs at a lower priority, lint and mutants at the lowest. The
 Verilator builds compile through ccache, whose cache is `build/ccache`:
 every build compiles the same runtime library, and a mutant changes one
-module.
+module. Lint, test, elab, formal and mutants count one verdict per check,
+build or run they start: one that ends without a verdict (a crash, a
+killed job) fails by name.
 
 - `lint`: Verilator `-Wall` and slang (warnings are errors) on every block
   (`rtl/*.f`) and on every bench build of the regression lists, and Verible's
@@ -572,6 +574,14 @@ All blocks:
   now bound into those builds (about 4 CPU-minutes); the signature checker's
   and link monitor's twins still have 7 builds of their own. The link
   monitor's slowest proof (`timeout_wide`) took 169 s in that run.
+- The runners `tests/regress.sh` and `tests/mutants/mutants.sh` give each
+  job a slot token, which a job killed by a signal (the out-of-memory
+  killer) never returns: with one slot, as `make mutants` runs each copy's
+  tests, the runner then hangs until CI's own time-out instead of failing.
+- `make formal` and `make mutants` run the proof files and tables that
+  exist; nothing ties them to the released blocks, so a released block's
+  `tests/formal/<top>.sby` or `tests/mutants/<top>.tsv` that went missing
+  would leave CI without a line.
 - Port budgets: a flop's output is due at 15 % of the cycle at its own pin,
   and a chained input (the lockstep comparator's feed-through and credit
   inputs, the signature checker's `solver_address_i`) is taken at 15 % at
