@@ -115,8 +115,8 @@ reset during a transfer           outputs return to 0; the transfer is lost
 
 The adapter's assertions: ``pready_o`` only in an access cycle that follows
 a setup cycle; ``pslverr_o`` only with ``pready_o``; the master holds
-``paddr_i``, ``pwrite_i`` and ``pwdata_i`` from setup to access; ``req_o``
-at most once per transfer.
+``paddr_i`` and ``pwrite_i`` from setup to access, and ``pwdata_i`` too in a
+write; ``req_o`` at most once per transfer.
 
 The master BFM
 ==============

@@ -253,7 +253,7 @@ So R steps when p = 1 or on an overwrite; a write and a pop at the same
 edge on a full buffer is no overwrite and loses nothing (COUNT stays DEPTH).
 FULL is COUNT = DEPTH. LOST is a 16-bit count of the events overwritten
 and the events dropped by the queue, saturating at FFFFh (it can step by up
-to three at one edge: one overwrite and two drops).
+to two at one edge: one overwrite and one drop).
 
 Freeze
 ======
@@ -423,7 +423,7 @@ case                                      result
 ========================================  ===============================================
 buffer full, event written                oldest overwritten, LOST + 1 (unless a pop at
                                           the same edge)
-collision queue full                      WRAP or flit event dropped, LOST + 1 each;
+collision queue full                      the flit event dropped, LOST + 1; WRAP and
                                           FREEZE never dropped
 LOST at FFFFh                             stays at FFFFh
 EVENT_HI without EVENT_LO                 0, no pop
@@ -454,7 +454,7 @@ glint_event_builder
   Inputs the flit event, ``wrap``, TIME and ``freeze_i``. Keeps the frozen
   flag and the collision queue. Outputs the queue head with its valid bit
   (the buffer's write), the queue's occupancy, ``frozen``, the freeze
-  strobe and the count of events dropped this cycle (0 to 2).
+  strobe and the count of events dropped this cycle (0 or 1).
 
 glint_event_buffer
   Inputs the write (head, valid), the dropped count, and the snapshot and

@@ -1116,8 +1116,9 @@ module tb_glint_link_monitor
     u_harness.tick(3);
     flits = u_chan.flits_sent - flits_base;
     u_harness.expect_read("rate", LM_REG_FLIT_COUNT, 32'(sat(flits)));
+    // the window runs from the setup cycle to setup + WINDOW, both included
     $display("flit_rate: %0d flits with credits in %0d cycles: %0.2f flits per clock", flits,
-             WINDOW, real'(flits) / real'(WINDOW));
+             WINDOW + 1, real'(flits) / real'(WINDOW + 1));
     // CREDITS >= 2 with each credit back in the next cycle: one every clock
     if (CREDITS >= 2) u_harness.expect_number("flits with credits", flits, WINDOW + 1);
     u_harness.expect_no_causes("rate with credits");

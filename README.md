@@ -261,7 +261,7 @@ Targets of the companions' specifications, measured by `make test`:
 | glint_vital_driver | credit return; flit rate | the clock after each flit; a flit every clock | the clock after each flit; 1.00 flit per clock at SENDER_CREDITS 2 or more (credit_return) |
 | glint_signature_checker | `rst_ni` rising to the solver's reset released | at most 256 + 16 = 272 clocks at STORE_BYTES 256 | 267 clocks; 11 + STORE_BYTES at 1, 77, 255 and 256 (release_cycle, sys_route_scan) |
 | glint_link_monitor | every check flags | the cycle after its cause | 1 clock for all five checks (no_credit, overflow, sequence, flit_timeout, credit_timeout) |
-| glint_link_monitor | flits monitored | one per clock, none missed | 2,001 flits in 2,000 clocks all counted (flit_rate) |
+| glint_link_monitor | flits monitored | one per clock, none missed | 2,001 flits in 2,001 clocks, all counted, at CREDITS 2 or more (flit_rate) |
 | glint_link_monitor | timeouts | at their exact cycle | exact, and none one cycle short (flit_timeout, credit_timeout, error_pairs, sys_credit_timeout) |
 | glint_link_monitor | APB read latency | 2 clocks | 2 clocks (apb_access) |
 | glint_event_recorder | events written | one per clock, sustained | 784 events in 784 clocks on the default build, 832 in 832 on the largest (per_clock) |
@@ -519,8 +519,6 @@ glint_link_monitor:
 - No bench runs the largest timeouts (16,777,216 cycles); only `make elab`
   builds them. FRAME_COUNT and ERR_SEQUENCE are not driven to saturation on
   the 64-flit-frame build.
-- The APB adapter checks that PWDATA is held from setup to access on writes
-  only.
 - Formal: the lemmas that make the proofs inductive read the units' flops by
   hierarchical name, beyond the specification's observation points, so a
   renamed flop breaks the proof build; on the 16-credit build the flag,
