@@ -560,6 +560,11 @@ yet):
   changes with frequent WRAPs the collision queue drops events, counted in
   the lost count, as the specification states.
 - No mutant or fault-injection run has been made on its benches.
+- The queue bounds of the specification (a WRAP is always kept, at most one
+  event is dropped a cycle) are not RTL assertions; the assertion that the
+  FREEZE is accepted holds by construction. Test `wrap` requires a drop
+  only at TICK_CYCLES 1, and no test changes PWDATA within a read of the
+  recorder (the link monitor's APB proofs leave it free).
 
 All blocks:
 
