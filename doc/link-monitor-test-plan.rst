@@ -398,8 +398,8 @@ and ``_wide``, and ``timeout_max``) and 2 cover tasks. On the 16-credit
 build the flags, count, capture and APB groups take the design's
 credit-timeout strobe as that check's cause (``GLINT_LINK_CREDIT_TIMEOUT_GIVEN``),
 which ``timeout_wide`` proves against the model on the same build; every other
-task is end to end. ``timeout_wide`` is the longest task (about 2.5 minutes
-on a loaded machine); the others take seconds.
+task is end to end. ``timeout_wide`` is the longest task (169 s and
+290 s in two CI runs, against its 900 s limit); the others take seconds.
 
 The same properties run as concurrent SVA (``sva_*``, written with ``$past``,
 ``|->`` and ``|=>``), and the one-expression forms as clocked assertions,

@@ -141,11 +141,9 @@ and `glint_link_monitor` are released as 1.0 (sections below);
 passing layout, but not released (no proofs, mutants or gate-level test
 yet). What was run, from a fresh clone with an empty
 environment on 8 cores: `.ci/run` (its installs and the six targets side by
-side) passed in 27 min 15 s, on the tree before the last commit (which
-refactors the link monitor's formal checker without changing a property,
-raises its proofs' time-out and brings the documents up to date; the 31
-tasks of that checker passed again on the final file). Other jobs shared
-the machine for part of that time. The figures below are that run's.
+side) passed in 32 min 38 s, with nothing else running, on the tree
+before the commit that records the run (which changes only this README
+and the link monitor's test plan). The figures below are that run's.
 
 - `make lint`: clean, with the waivers of `lint/*.vlt`.
 - `make test`: 1,754 passed, 0 failed, no `known` line: unit benches of the solver's
@@ -524,8 +522,9 @@ glint_link_monitor:
   renamed flop breaks the proof build; on the 16-credit build the flag,
   counter, capture and APB groups take the credit-timeout strobe as the
   design shows it (the timeout group proves that strobe on the same build);
-  `timeout_wide` is the slowest task (about 150 s of its 300 s limit); the
-  proofs are two-valued (no X check) and sample `rst_ni` once per cycle.
+  `timeout_wide` is the slowest task (169 s and 290 s in the last two CI
+  runs, of its 900 s limit); the proofs are two-valued (no X check) and
+  sample `rst_ni` once per cycle.
 - Mutant m10 (the condition that only places a pointer-range assertion) is
   proved equivalent by eqy; six kills are first seen by the RTL's own
   assertions, and the bench's model compare fails on each of them as well.
@@ -568,15 +567,17 @@ yet):
 
 All blocks:
 
-- CI time: 27 min 15 s for `.ci/run` on 8 cores (What works), within the
-  half-hour aim with little room; the builds are most of it (66 regression
-  builds and 155 mutant builds, partly served by ccache; a mutant that
-  changes a package recompiles most of its bench). 121 runs of the
+- CI time: 32 min 38 s for `.ci/run` on 8 cores (What works), over the
+  half-hour aim (the run before on the same targets took 27 min 15 s, with
+  other jobs on the machine part of the time); `make mutants`, at the idle
+  priority, ends last, about six minutes after `make test`; the builds are
+  most of it (66 regression builds and 155 mutant builds, partly served by
+  ccache; a mutant that changes a package recompiles most of its bench). 121 runs of the
   `formal_sva*.list` files repeat, on the same build and seed, runs of the
   regular lists, since the solver's, lockstep's and vital driver's twins are
   now bound into those builds (about 4 CPU-minutes); the signature checker's
   and link monitor's twins still have 7 builds of their own. The link
-  monitor's slowest proof (`timeout_wide`) took 169 s in that run.
+  monitor's slowest proof (`timeout_wide`) took 290 s in that run.
 - The runners `tests/regress.sh` and `tests/mutants/mutants.sh` give each
   job a slot token, which a job killed by a signal (the out-of-memory
   killer) never returns: with one slot, as `make mutants` runs each copy's
